@@ -1,0 +1,2 @@
+rtl/common/macro_models/fakeram7_2048x39.sv
+rtl/common/macro_models/fakeram7_64x256.sv

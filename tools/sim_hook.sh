@@ -1,0 +1,19 @@
+#!/usr/bin/env bash
+# Default simulator hook for dv/run.py
+set -euo pipefail
+
+cd "$SIM_BUILD_DIR"
+vpi_lib=$(cocotb-config --lib-name-path vpi icarus)
+export COCOTB_TEST_MODULES="$SIM_MODULE"
+export COCOTB_TOPLEVEL="$SIM_TOP"
+export PYGPI_PYTHON_BIN="$(command -v python3)"
+export GPI_USERS="$(cocotb-config --libpython);$(python3 -m cocotb_tools.config --pygpi-entry-point)"
+export COCOTB_RESULTS_FILE="$SIM_BUILD_DIR/results.xml"
+
+options=(sim --timescale 1ns/1ps -vpi "$vpi_lib" -f "$SIM_SOURCES" --top "$SIM_TOP" --seed "$SIM_SEED")
+if [[ -n "${SIM_RANDOM_INIT:-}" ]]; then
+  options+=(--two-state=random:"$SIM_SEED" --two-state-module "$SIM_RANDOM_INIT")
+fi
+
+# Run the simulation; a failed cocotb test still exits 0, so dv/run.py reads results.xml
+exec poppy "${options[@]}"

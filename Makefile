@@ -1,0 +1,50 @@
+# Snoqualmie-BNN
+
+PYTHON ?= python3
+BUILDS := default lanes8 lanes32 vec128 spadq
+LINT_DIR := build/lint
+
+include tools/tools.mk
+
+.PHONY: all lint test test-all test-verilator elab synth clean
+
+all: lint test elab
+
+# Lint every build with Verilator and slang
+lint:
+	@mkdir -p $(LINT_DIR)
+	@set -e; for build in $(BUILDS); do \
+	  echo "lint: $$build (Verilator -Wall)"; \
+	  verilator --lint-only -Wall --top-module sqb_top rtl/lint/waivers.vlt \
+	    -f rtl/sqb_$$build.f -f rtl/macro_models.f; \
+	  echo "lint: $$build (slang)"; \
+	  slang --quiet --top sqb_top -f rtl/sqb_$$build.f -f rtl/macro_models.f; \
+	done
+	@echo "lint: all builds clean"
+
+# Run the per-landing regression on the default simulator
+test:
+	$(PYTHON) dv/regress.py --tier ci
+
+# Run the long tier too
+test-all:
+	$(PYTHON) dv/regress.py --tier all
+
+# Run the cocotb suite on Verilator
+test-verilator:
+	$(PYTHON) dv/regress.py --tier ci --sim verilator
+
+# Check the default build for latches, loops and undriven or multiply driven nets
+elab:
+	@mkdir -p build/elab
+	$(PYTHON) dv/flist.py rtl/sqb_default.f > build/elab/design.f
+	$(ELAB_CMD)
+
+# Synthesize and time the default build
+synth:
+	@mkdir -p build/synth
+	$(PYTHON) dv/flist.py rtl/sqb_default.f > build/synth/design.f
+	$(SYNTH_CMD)
+
+clean:
+	rm -rf build

@@ -1,0 +1,125 @@
+#!/usr/bin/env python3
+"""Run the regression suite in parallel and report every test case."""
+
+import argparse
+import os
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+
+from suite import SUITE  # noqa: E402
+
+
+def known_failures():
+    """Read the test cases listed as known failures."""
+    listed = {}
+    path = ROOT / "dv" / "tests" / "known_failures.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                listed[name] = reason.strip()
+    return listed
+
+
+def cocotb_command(entry, sim):
+    command = [sys.executable, str(ROOT / "dv" / "run.py"), "--tests", entry["tests"], "--top", entry["top"],
+               "--sim", sim, "--name", entry["name"], "--seed", str(entry.get("seed", 1))]
+    for list_file in entry.get("filelists", []):
+        command += ["-f", list_file]
+    if entry.get("sources"):
+        command += ["--sources", *entry["sources"]]
+    for definition in entry.get("defines", []):
+        command += ["--define", definition]
+    for item in entry.get("env", []):
+        command += ["--env", item]
+    if entry.get("random_init"):
+        command += ["--random-init", entry["random_init"]]
+    return command
+
+
+def run_entry(entry, sim):
+    """Run one suite entry and return its case results."""
+    start = time.time()
+    log_dir = ROOT / "build" / "regress"
+    log_dir.mkdir(parents=True, exist_ok=True)
+    log_path = log_dir / f"{entry['name']}.{sim}.log"
+    if entry.get("kind") == "pytest":
+        results = log_dir / f"{entry['name']}.xml"
+        command = [sys.executable, "-m", "pytest", "-q", entry["tests"], f"--junitxml={results}"]
+    else:
+        results = ROOT / "build" / "sim" / sim / entry["name"] / "results.xml"
+        command = cocotb_command(entry, sim)
+    if results.exists():
+        results.unlink()
+    with open(log_path, "w") as log:
+        try:
+            code = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=entry.get("timeout", 1800)).returncode
+        except subprocess.TimeoutExpired:
+            code = "timeout"
+    cases = []
+    if results.exists():
+        for case in ElementTree.parse(results).iter("testcase"):
+            if case.find("skipped") is not None:
+                continue
+            bad = case.find("failure") is not None or case.find("error") is not None
+            cases.append((f"{entry['name']}.{case.get('name')}", bad))
+    if not cases:
+        cases.append((f"{entry['name']}.<run>", True))
+    elif code not in (0, 1) and not any(bad for _, bad in cases):
+        cases.append((f"{entry['name']}.<exit {code}>", True))
+    return entry["name"], cases, time.time() - start, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--sim", default=os.environ.get("SIM", "default"), choices=["default", "verilator"])
+    parser.add_argument("--jobs", type=int, default=max(1, min(8, os.cpu_count() or 2)))
+    parser.add_argument("--only", help="run entries whose name contains this text")
+    parser.add_argument("--tier", default="ci", help="ci or all")
+    args = parser.parse_args()
+
+    listed = known_failures()
+    entries = [e for e in SUITE if not args.only or args.only in e["name"]]
+    if args.tier == "ci":
+        entries = [e for e in entries if e.get("tier", "ci") == "ci"]
+    if args.sim == "verilator":
+        entries = [e for e in entries if e.get("kind") != "pytest"]
+    print(f"regress: {len(entries)} entries on the {args.sim} simulator, {args.jobs} at a time", flush=True)
+
+    passed = failed = known = 0
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_entry, entry, args.sim) for entry in entries]
+        for future in futures:
+            name, cases, seconds, log_path = future.result()
+            print(f"regress: {name} ({seconds:.0f} s)", flush=True)
+            for case, bad in cases:
+                if bad and case in listed:
+                    known += 1
+                    print(f"  known failure {case}: {listed[case]}")
+                elif bad:
+                    failed += 1
+                    print(f"  FAIL {case} (log {log_path.relative_to(ROOT)})")
+                else:
+                    passed += 1
+                    note = " (listed as a known failure, now passes)" if case in listed else ""
+                    print(f"  pass {case}{note}")
+    if known:
+        print(f"regress: {known} known failures, listed in doc/known_issues.rst")
+    if passed + failed == 0:
+        print("regress: no test ran")
+        failed = 1
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,12 @@
+"""Regression suite: every cocotb module and pytest folder with how to build it"""
+
+DEFAULT = ["rtl/sqb_default.f", "rtl/macro_models.f"]
+
+SUITE = [
+    {
+        "name": "fifo",
+        "tests": "dv/tests/unit/common/test_fifo.py",
+        "top": "sqb_fifo",
+        "filelists": ["rtl/common.f"],
+    },
+]

@@ -1,0 +1,7 @@
+`verilator_config
+
+// The package holds the constants of every build; each build uses a subset
+lint_off -rule UNUSEDPARAM -file "*/rtl/common/sqb_pkg.sv"
+
+// Interfaces carry every signal of a boundary; a unit reads only the ones it needs
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/common/sqb_*_if.sv"

@@ -1,0 +1,2 @@
++define+SQB_LANES=32
+-f rtl/sqb_default.f

@@ -1,0 +1,2 @@
++define+SQB_LANES=8
+-f rtl/sqb_default.f

@@ -1,0 +1,2 @@
++define+SQB_VEC_BITS=128
+-f rtl/sqb_default.f

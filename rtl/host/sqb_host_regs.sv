@@ -1,0 +1,478 @@
+// Host register file
+
+module sqb_host_regs
+  import sqb_pkg::*;
+(
+    input  logic clk,
+    input  logic rst_n,
+    input  logic block,
+    output logic axil_idle,
+
+    // Register port
+    input logic [AXIL_AW-1:2] s_axil_awaddr,
+    input logic s_axil_awvalid,
+    output logic s_axil_awready,
+    input logic [AXIL_DW-1:0] s_axil_wdata,
+    input logic s_axil_wvalid,
+    output logic s_axil_wready,
+    output logic [1:0] s_axil_bresp,
+    output logic s_axil_bvalid,
+    input logic s_axil_bready,
+    input logic [AXIL_AW-1:2] s_axil_araddr,
+    input logic s_axil_arvalid,
+    output logic s_axil_arready,
+    output logic [AXIL_DW-1:0] s_axil_rdata,
+    output logic [1:0] s_axil_rresp,
+    output logic s_axil_rvalid,
+    input logic s_axil_rready,
+    output logic irq,
+
+    // Control
+    output logic enable,
+    output logic abort,
+    output logic evq_restart,
+    output logic soft_reset_req,
+    output logic [31:0] wt_base,
+    output logic signed [15:0] cand_thresh,
+    output logic [31:0] job_base,
+    output logic [8:0] job_size,
+    output logic [7:0] job_prod,
+    output logic [31:0] evq_base,
+    output logic [12:0] evq_size,
+    output logic [15:0] retry_cycles,
+    output logic [15:0] frame_thresh,
+    output logic frame_thresh_write,
+    output logic [31:0] coal_timeout,
+
+    // Status
+    input logic busy,
+    input logic halted,
+    input logic frame_open,
+    input logic soft_reset_pending,
+    input logic evq_stopped,
+    input logic evq_overflow,
+    input logic [7:0] job_cons,
+    input logic [7:0] job_fetch,
+    input logic [11:0] evq_prod,
+    input logic [15:0] frame_count,
+
+    // Interrupt and error sources
+    input logic int_frame,
+    input logic int_error,
+    input logic int_overflow,
+    input logic int_fault,
+    input logic fault_valid,
+    input logic [7:0] fault_index,
+    input logic [2:0] fault_client,
+    input logic [1:0] fault_resp,
+    input logic handover,
+    input logic [1:0] handover_type,
+    input logic [7:0] handover_index,
+    input logic [3:0] handover_source,
+    input logic [1:0] handover_resp,
+
+    // Performance counters
+    input logic [31:0] perf_total,
+    input logic [31:0] perf_issue,
+    input logic [STALL_CAUSES-1:0][31:0] perf_stall,
+    input logic [31:0] perf_max_gap,
+    input logic [31:0] perf_layers,
+    output logic layer_read_start,
+    output logic [5:0] layer_read_index,
+    input logic layer_read_done,
+    input logic [31:0] layer_read_data,
+
+    // Table windows
+    output logic table_start,
+    output logic table_write,
+    output logic table_select_thr,
+    output logic [THR_AW-1:0] table_entry,
+    output logic [1:0] table_word,
+    output logic [WORD_BITS-1:0] table_wdata,
+    input logic table_done,
+    input logic [WORD_BITS-1:0] table_rdata,
+
+    // Scratchpad debug window
+    output logic dbg_req,
+    output logic dbg_write,
+    output logic [15:0] dbg_addr,
+    output logic [WORD_BITS-1:0] dbg_wdata,
+    input logic dbg_rvalid,
+    input logic [WORD_BITS-1:0] dbg_rdata
+);
+  localparam int unsigned DBG_TIMEOUT = 8;
+  localparam int unsigned DBG_LINE_W = 12;
+  localparam int unsigned ERROR_SET_BIT = 31;
+
+  typedef enum logic [1:0] {
+    ENG_IDLE,
+    ENG_TABLE,
+    ENG_LAYER,
+    ENG_DEBUG
+  } engine_state_e;
+
+  engine_state_e state;
+  logic aw_held;
+  logic w_held;
+  logic ar_held;
+  logic [AXIL_AW-1:2] aw_addr;
+  logic [AXIL_DW-1:0] w_data;
+  logic [AXIL_AW-1:2] ar_addr;
+  logic prefer_read;
+  logic want_write;
+  logic want_read;
+  logic pick_write;
+  logic pick_read;
+  logic access_write;
+  logic [AXIL_AW-1:2] addr;
+  logic [15:0] word_addr;
+  logic is_opc;
+  logic is_thr;
+  logic is_layer;
+  logic is_dbg_data;
+  logic dbg_ok;
+  logic [3:0] dbg_timer;
+  logic [15:0] dbg_pointer;
+  logic [AXIL_DW-1:0] reg_rdata;
+  logic reg_mapped;
+  logic reg_write;
+  logic [INT_BITS-1:0] int_status;
+  logic [INT_BITS-1:0] int_enable;
+  logic [INT_BITS-1:0] int_set;
+  logic [INT_BITS-1:0] int_clear;
+  logic [31:0] last_error;
+  logic error_event;
+  logic [2:0] error_client;
+
+  // Accept address and data channels in either order
+  assign s_axil_awready = rst_n && !block && !aw_held;
+  assign s_axil_wready  = rst_n && !block && !w_held;
+  assign s_axil_arready = rst_n && !block && !ar_held;
+
+  always_ff @(posedge clk) begin
+    if (s_axil_awvalid && s_axil_awready) begin
+      aw_addr <= s_axil_awaddr;
+    end
+    if (s_axil_wvalid && s_axil_wready) begin
+      w_data <= s_axil_wdata;
+    end
+    if (s_axil_arvalid && s_axil_arready) begin
+      ar_addr <= s_axil_araddr;
+    end
+  end
+
+  // Pick the next access, alternating when both wait
+  assign want_write = aw_held && w_held && !s_axil_bvalid;
+  assign want_read = ar_held && !s_axil_rvalid;
+  assign pick_write = (state == ENG_IDLE) && want_write && (!want_read || !prefer_read);
+  assign pick_read = (state == ENG_IDLE) && want_read && !pick_write;
+  assign addr = (state == ENG_IDLE) ? (pick_write ? aw_addr : ar_addr) :
+      (access_write ? aw_addr : ar_addr);
+  assign word_addr = {addr, 2'b00};
+
+  // Decode windows
+  assign is_opc = (addr[15:10] == WIN_OPC_BASE[15:10]);
+  assign is_thr = (addr[15:13] == WIN_THR_BASE[15:13]);
+  assign is_layer = (addr[15:8] == REG_PERF_LAYER_BASE[15:8]);
+  assign is_dbg_data = (word_addr == REG_DBG_DATA);
+  assign dbg_ok = !busy && ({1'b0, dbg_pointer[14:3]} < (DBG_LINE_W + 1)'(SPAD_DEPTH));
+
+  assign table_start = (pick_write || pick_read) && (is_opc || is_thr);
+  assign table_write = pick_write;
+  assign table_select_thr = is_thr;
+  assign table_entry = is_thr ? addr[12:2] : THR_AW'(addr[9:4]);
+  assign table_word = addr[3:2];
+  assign table_wdata = w_data;
+
+  assign layer_read_start = pick_read && is_layer;
+  assign layer_read_index = addr[7:2];
+
+  // Read mux for plain registers
+  always_comb begin
+    reg_mapped = 1'b1;
+    reg_rdata  = '0;
+    case (word_addr)
+      REG_ID: reg_rdata = BLOCK_ID;
+      REG_CTRL: reg_rdata[CTRL_ENABLE] = enable;
+      REG_STATUS: begin
+        reg_rdata[STAT_BUSY] = busy;
+        reg_rdata[STAT_HALTED] = halted;
+        reg_rdata[STAT_EVQ_STOPPED] = evq_stopped;
+        reg_rdata[STAT_EVQ_OVERFLOW] = evq_overflow;
+        reg_rdata[STAT_FRAME_OPEN] = frame_open;
+        reg_rdata[STAT_SOFT_RESET] = soft_reset_pending;
+      end
+      REG_INT_STATUS: reg_rdata = 32'(int_status);
+      REG_INT_ENABLE: reg_rdata = 32'(int_enable);
+      REG_JOB_BASE: reg_rdata = job_base;
+      REG_JOB_SIZE: reg_rdata = 32'(job_size);
+      REG_JOB_PROD: reg_rdata = 32'(job_prod);
+      REG_JOB_CONS: reg_rdata = 32'(job_cons);
+      REG_JOB_FETCH: reg_rdata = 32'(job_fetch);
+      REG_EVQ_BASE: reg_rdata = evq_base;
+      REG_EVQ_SIZE: reg_rdata = 32'(evq_size);
+      REG_EVQ_PROD: reg_rdata = 32'(evq_prod);
+      REG_FRAME_THRESH: reg_rdata = 32'(frame_thresh);
+      REG_FRAME_COUNT: reg_rdata = 32'(frame_count);
+      REG_COAL_TIMEOUT: reg_rdata = coal_timeout;
+      REG_RETRY: reg_rdata = 32'(retry_cycles);
+      REG_WT_BASE: reg_rdata = wt_base;
+      REG_CAND_THRESH: reg_rdata = 32'(unsigned'(cand_thresh));
+      REG_LAST_ERROR: reg_rdata = last_error;
+      REG_DBG_ADDR: reg_rdata = 32'(dbg_pointer);
+      REG_BUILD: reg_rdata = {16'(SPAD_DEPTH), 8'(VEC_WORDS), 8'(LANES)};
+      REG_PERF_TOTAL: reg_rdata = perf_total;
+      REG_PERF_ISSUE: reg_rdata = perf_issue;
+      REG_PERF_STALL_WEIGHT: reg_rdata = perf_stall[STALL_WEIGHT];
+      REG_PERF_STALL_INPUT: reg_rdata = perf_stall[STALL_INPUT];
+      REG_PERF_STALL_CREDIT: reg_rdata = perf_stall[STALL_CREDIT];
+      REG_PERF_STALL_BANK: reg_rdata = perf_stall[STALL_BANK];
+      REG_PERF_MAX_GAP: reg_rdata = perf_max_gap;
+      REG_PERF_LAYERS: reg_rdata = perf_layers;
+      default: reg_mapped = 1'b0;
+    endcase
+  end
+
+  assign reg_write = pick_write && !is_opc && !is_thr && !is_layer && !is_dbg_data && reg_mapped;
+
+  // Run one access at a time
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= ENG_IDLE;
+      aw_held <= 1'b0;
+      w_held <= 1'b0;
+      ar_held <= 1'b0;
+      prefer_read <= 1'b0;
+      access_write <= 1'b0;
+      s_axil_bvalid <= 1'b0;
+      s_axil_rvalid <= 1'b0;
+      s_axil_bresp <= RESP_OKAY;
+      s_axil_rresp <= RESP_OKAY;
+      s_axil_rdata <= '0;
+      dbg_req <= 1'b0;
+      dbg_timer <= '0;
+    end else begin
+      dbg_req <= 1'b0;
+
+      if (s_axil_awvalid && s_axil_awready) begin
+        aw_held <= 1'b1;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        w_held <= 1'b1;
+      end
+      if (s_axil_arvalid && s_axil_arready) begin
+        ar_held <= 1'b1;
+      end
+      if (s_axil_bvalid && s_axil_bready) begin
+        s_axil_bvalid <= 1'b0;
+      end
+      if (s_axil_rvalid && s_axil_rready) begin
+        s_axil_rvalid <= 1'b0;
+      end
+
+      case (state)
+        ENG_IDLE: begin
+          if (pick_write) begin
+            prefer_read  <= 1'b1;
+            access_write <= 1'b1;
+            if (is_opc || is_thr) begin
+              state <= ENG_TABLE;
+            end else begin
+              aw_held <= 1'b0;
+              w_held <= 1'b0;
+              s_axil_bvalid <= 1'b1;
+              s_axil_bresp <= RESP_OKAY;
+              if (is_dbg_data) begin
+                if (dbg_ok) begin
+                  dbg_req <= 1'b1;
+                end else begin
+                  s_axil_bresp <= RESP_SLVERR;
+                end
+              end else if (!is_layer && !reg_mapped) begin
+                s_axil_bresp <= RESP_SLVERR;
+              end
+            end
+          end else if (pick_read) begin
+            prefer_read  <= 1'b0;
+            access_write <= 1'b0;
+            if (is_opc || is_thr) begin
+              state <= ENG_TABLE;
+            end else if (is_layer) begin
+              state <= ENG_LAYER;
+            end else if (is_dbg_data && dbg_ok) begin
+              state <= ENG_DEBUG;
+              dbg_req <= 1'b1;
+              dbg_timer <= '0;
+            end else begin
+              ar_held <= 1'b0;
+              s_axil_rvalid <= 1'b1;
+              s_axil_rdata <= reg_rdata;
+              s_axil_rresp <= (reg_mapped && !is_dbg_data) ? RESP_OKAY : RESP_SLVERR;
+            end
+          end
+        end
+        ENG_TABLE: begin
+          if (table_done) begin
+            state <= ENG_IDLE;
+            if (access_write) begin
+              aw_held <= 1'b0;
+              w_held <= 1'b0;
+              s_axil_bvalid <= 1'b1;
+              s_axil_bresp <= RESP_OKAY;
+            end else begin
+              ar_held <= 1'b0;
+              s_axil_rvalid <= 1'b1;
+              s_axil_rdata <= table_rdata;
+              s_axil_rresp <= RESP_OKAY;
+            end
+          end
+        end
+        ENG_LAYER: begin
+          if (layer_read_done) begin
+            state <= ENG_IDLE;
+            ar_held <= 1'b0;
+            s_axil_rvalid <= 1'b1;
+            s_axil_rdata <= layer_read_data;
+            s_axil_rresp <= RESP_OKAY;
+          end
+        end
+        ENG_DEBUG: begin
+          dbg_timer <= dbg_timer + 4'd1;
+          if (dbg_rvalid || dbg_timer == 4'(DBG_TIMEOUT - 1)) begin
+            state <= ENG_IDLE;
+            ar_held <= 1'b0;
+            s_axil_rvalid <= 1'b1;
+            s_axil_rdata <= dbg_rdata;
+            s_axil_rresp <= dbg_rvalid ? RESP_OKAY : RESP_SLVERR;
+          end
+        end
+        default: state <= ENG_IDLE;
+      endcase
+    end
+  end
+
+  assign axil_idle = !aw_held && !w_held && !ar_held && !s_axil_bvalid && !s_axil_rvalid &&
+      (state == ENG_IDLE);
+
+  // Debug address, incremented after each access
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dbg_pointer <= '0;
+    end else if (reg_write && word_addr == REG_DBG_ADDR) begin
+      dbg_pointer <= w_data[15:0];
+    end else if ((pick_write && is_dbg_data && dbg_ok) || (state == ENG_DEBUG && dbg_rvalid)) begin
+      dbg_pointer <= dbg_pointer + 16'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((pick_write || pick_read) && is_dbg_data) begin
+      dbg_write <= pick_write;
+      dbg_addr  <= dbg_pointer;
+      dbg_wdata <= w_data;
+    end
+  end
+
+  // Control and configuration registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable <= 1'b0;
+      abort <= 1'b0;
+      evq_restart <= 1'b0;
+      soft_reset_req <= 1'b0;
+      frame_thresh_write <= 1'b0;
+      int_enable <= '0;
+      job_base <= '0;
+      job_size <= '0;
+      job_prod <= '0;
+      evq_base <= '0;
+      evq_size <= '0;
+      frame_thresh <= '0;
+      coal_timeout <= '0;
+      retry_cycles <= '0;
+      wt_base <= '0;
+      cand_thresh <= '0;
+    end else begin
+      abort <= 1'b0;
+      evq_restart <= 1'b0;
+      soft_reset_req <= 1'b0;
+      frame_thresh_write <= 1'b0;
+      if (reg_write) begin
+        case (word_addr)
+          REG_CTRL: begin
+            enable <= w_data[CTRL_ENABLE];
+            abort <= w_data[CTRL_ABORT];
+            evq_restart <= w_data[CTRL_EVQ_RESTART];
+            soft_reset_req <= w_data[CTRL_SOFT_RESET];
+          end
+          REG_INT_ENABLE: int_enable <= w_data[INT_BITS-1:0];
+          REG_JOB_BASE: job_base <= {w_data[31:5], 5'd0};
+          REG_JOB_SIZE: job_size <= w_data[8:0];
+          REG_JOB_PROD: job_prod <= w_data[7:0];
+          REG_EVQ_BASE: evq_base <= {w_data[31:4], 4'd0};
+          REG_EVQ_SIZE: evq_size <= w_data[12:0];
+          REG_FRAME_THRESH: begin
+            frame_thresh <= w_data[15:0];
+            frame_thresh_write <= 1'b1;
+          end
+          REG_COAL_TIMEOUT: coal_timeout <= w_data;
+          REG_RETRY: retry_cycles <= w_data[15:0];
+          REG_WT_BASE: wt_base <= w_data;
+          REG_CAND_THRESH: cand_thresh <= signed'(w_data[15:0]);
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Interrupt status, set wins over clear
+  assign int_set[INT_FRAME] = int_frame;
+  assign int_set[INT_ERROR] = int_error;
+  assign int_set[INT_EVQ_OVERFLOW] = int_overflow;
+  assign int_set[INT_EVQ_FAULT] = int_fault;
+  assign int_clear = (reg_write && word_addr == REG_INT_STATUS) ? w_data[INT_BITS-1:0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      int_status <= '0;
+    end else begin
+      int_status <= (int_status & ~int_clear) | int_set;
+    end
+  end
+
+  assign irq = |(int_status & int_enable);
+
+  // Map job error sources to the failing client
+  always_comb begin
+    error_event  = handover && (handover_type == EVT_JOB_ERROR);
+    error_client = CL_DESC;
+    case (handover_source)
+      SRC_DESC_READ: error_client = CL_DESC;
+      SRC_LUMA_READ: error_client = CL_LUMA;
+      SRC_WEIGHT_READ: error_client = CL_WEIGHT;
+      SRC_CAND_WRITE: error_client = CL_CAND;
+      default: error_event = 1'b0;
+    endcase
+  end
+
+  // Last error, cleared by any write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_error <= '0;
+    end else if (fault_valid) begin
+      last_error <= '0;
+      last_error[ERROR_SET_BIT] <= 1'b1;
+      last_error[7:0] <= fault_index;
+      last_error[10:8] <= fault_client;
+      last_error[13:12] <= fault_resp;
+    end else if (error_event) begin
+      last_error <= '0;
+      last_error[ERROR_SET_BIT] <= 1'b1;
+      last_error[7:0] <= handover_index;
+      last_error[10:8] <= error_client;
+      last_error[13:12] <= handover_resp;
+    end else if (reg_write && word_addr == REG_LAST_ERROR) begin
+      last_error <= '0;
+    end
+  end
+endmodule

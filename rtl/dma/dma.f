@@ -1,0 +1,3 @@
+rtl/dma/sqb_dma_rd.sv
+rtl/dma/sqb_dma_wr.sv
+rtl/dma/sqb_dma.sv

@@ -1,0 +1,1 @@
+rtl/wbuf/sqb_wbuf.sv

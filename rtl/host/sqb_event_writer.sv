@@ -85,8 +85,6 @@ module sqb_event_writer
   logic slot_seen_valid;
   logic [WORD_BITS-1:0] slot_entry;
   logic [15:0] retry_count;
-  logic restart_pending;
-  logic restart_now;
   logic written;
   logic frame_reload;
   logic coal_running;
@@ -127,23 +125,8 @@ module sqb_event_writer
   assign slot_addr = (evq_base + {18'd0, evq_prod, 2'd0}) & ~AXI_AW'(BEAT_BYTES - 1);
   assign slot_entry = slot_rsp_data[slot_word*WORD_BITS+:WORD_BITS];
 
-  assign written = (state == WR_EVENT_WAIT) && write_done && (write_done_resp == RESP_OKAY ||
-                                                           write_done_resp == RESP_EXOKAY);
+  assign written = (state == WR_EVENT_WAIT) && write_done && (write_done_resp == RESP_OKAY);
   assign head_pop = written;
-
-  // Apply a restart only between slot accesses
-  assign restart_now = restart_pending &&
-      (state == WR_IDLE || state == WR_RETRY || state == WR_STOPPED);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      restart_pending <= 1'b0;
-    end else if (restart) begin
-      restart_pending <= 1'b1;
-    end else if (restart_now) begin
-      restart_pending <= 1'b0;
-    end
-  end
 
   // Step through read, check and write of each slot
   always_ff @(posedge clk) begin
@@ -162,76 +145,75 @@ module sqb_event_writer
       int_overflow <= 1'b0;
       int_fault <= 1'b0;
       fault_valid <= 1'b0;
-      if (restart_now) begin
-        state <= WR_IDLE;
-        evq_prod <= '0;
-        overflow <= 1'b0;
-      end else begin
-        case (state)
-          WR_IDLE: begin
-            if (head_valid && !quiesce) begin
-              state <= WR_SLOT_REQ;
-              slot_req_valid <= 1'b1;
+      case (state)
+        WR_IDLE: begin
+          if (head_valid && !quiesce) begin
+            state <= WR_SLOT_REQ;
+            slot_req_valid <= 1'b1;
+          end
+        end
+        WR_SLOT_REQ: begin
+          if (slot_req_ready) begin
+            state <= WR_SLOT_WAIT;
+            slot_req_valid <= 1'b0;
+            slot_seen_valid <= 1'b0;
+          end
+        end
+        WR_SLOT_WAIT: begin
+          if (slot_rsp_valid) begin
+            slot_seen_valid <= slot_entry[EVT_VALID_BIT];
+          end
+          if (slot_done) begin
+            if (slot_done_err) begin
+              state <= WR_STOPPED;
+              int_fault <= 1'b1;
+              fault_valid <= 1'b1;
+            end else if (slot_seen_valid || (slot_rsp_valid && slot_entry[EVT_VALID_BIT])) begin
+              state <= WR_RETRY;
+              overflow <= 1'b1;
+              int_overflow <= 1'b1;
+              retry_count <= '0;
+            end else begin
+              state <= WR_EVENT_REQ;
+              write_req_valid <= 1'b1;
+              overflow <= 1'b0;
             end
           end
-          WR_SLOT_REQ: begin
-            if (slot_req_ready) begin
-              state <= WR_SLOT_WAIT;
-              slot_req_valid <= 1'b0;
-              slot_seen_valid <= 1'b0;
+        end
+        WR_EVENT_REQ: begin
+          if (write_req_ready) begin
+            state <= WR_EVENT_WAIT;
+            write_req_valid <= 1'b0;
+          end
+        end
+        WR_EVENT_WAIT: begin
+          if (write_done) begin
+            if (written) begin
+              state <= WR_IDLE;
+              evq_prod <= last ? 12'd0 : evq_prod + 12'd1;
+            end else begin
+              state <= WR_STOPPED;
+              int_fault <= 1'b1;
+              fault_valid <= 1'b1;
             end
           end
-          WR_SLOT_WAIT: begin
-            if (slot_rsp_valid) begin
-              slot_seen_valid <= slot_entry[EVT_VALID_BIT];
-            end
-            if (slot_done) begin
-              if (slot_done_err) begin
-                state <= WR_STOPPED;
-                int_fault <= 1'b1;
-                fault_valid <= 1'b1;
-              end else if (slot_seen_valid || (slot_rsp_valid && slot_entry[EVT_VALID_BIT])) begin
-                state <= WR_RETRY;
-                overflow <= 1'b1;
-                int_overflow <= 1'b1;
-                retry_count <= '0;
-              end else begin
-                state <= WR_EVENT_REQ;
-                write_req_valid <= 1'b1;
-                overflow <= 1'b0;
-              end
-            end
+        end
+        WR_RETRY: begin
+          retry_count <= retry_count + 16'd1;
+          if (retry_count >= retry_cycles && !quiesce) begin
+            state <= WR_SLOT_REQ;
+            slot_req_valid <= 1'b1;
           end
-          WR_EVENT_REQ: begin
-            if (write_req_ready) begin
-              state <= WR_EVENT_WAIT;
-              write_req_valid <= 1'b0;
-            end
+        end
+        WR_STOPPED: begin
+          if (restart) begin
+            state <= WR_IDLE;
+            evq_prod <= '0;
+            overflow <= 1'b0;
           end
-          WR_EVENT_WAIT: begin
-            if (write_done) begin
-              if (written) begin
-                state <= WR_IDLE;
-                evq_prod <= last ? 12'd0 : evq_prod + 12'd1;
-              end else begin
-                state <= WR_STOPPED;
-                int_fault <= 1'b1;
-                fault_valid <= 1'b1;
-              end
-            end
-          end
-          WR_RETRY: begin
-            retry_count <= retry_count + 16'd1;
-            if (retry_count >= retry_cycles && !quiesce) begin
-              state <= WR_SLOT_REQ;
-              slot_req_valid <= 1'b1;
-            end
-          end
-          WR_STOPPED: begin
-          end
-          default: state <= WR_IDLE;
-        endcase
-      end
+        end
+        default: state <= WR_IDLE;
+      endcase
     end
   end
 

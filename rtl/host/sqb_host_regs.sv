@@ -65,11 +65,6 @@ module sqb_host_regs
     input logic [7:0] fault_index,
     input logic [2:0] fault_client,
     input logic [1:0] fault_resp,
-    input logic handover,
-    input logic [1:0] handover_type,
-    input logic [7:0] handover_index,
-    input logic [3:0] handover_source,
-    input logic [1:0] handover_resp,
 
     // Performance counters
     input logic [31:0] perf_total,
@@ -141,8 +136,6 @@ module sqb_host_regs
   logic [INT_BITS-1:0] int_set;
   logic [INT_BITS-1:0] int_clear;
   logic [31:0] last_error;
-  logic error_event;
-  logic [2:0] error_client;
 
   // Accept address and data channels in either order
   assign s_axil_awready = rst_n && !block && !aw_held;
@@ -400,10 +393,14 @@ module sqb_host_regs
       if (reg_write) begin
         case (word_addr)
           REG_CTRL: begin
-            enable <= w_data[CTRL_ENABLE];
-            abort <= w_data[CTRL_ABORT];
-            evq_restart <= w_data[CTRL_EVQ_RESTART];
-            soft_reset_req <= w_data[CTRL_SOFT_RESET];
+            // Soft reset takes precedence over the other bits of the write
+            if (w_data[CTRL_SOFT_RESET]) begin
+              soft_reset_req <= 1'b1;
+            end else begin
+              enable <= w_data[CTRL_ENABLE];
+              abort <= w_data[CTRL_ABORT];
+              evq_restart <= w_data[CTRL_EVQ_RESTART];
+            end
           end
           REG_INT_ENABLE: int_enable <= w_data[INT_BITS-1:0];
           REG_JOB_BASE: job_base <= {w_data[31:5], 5'd0};
@@ -442,19 +439,6 @@ module sqb_host_regs
 
   assign irq = |(int_status & int_enable);
 
-  // Map job error sources to the failing client
-  always_comb begin
-    error_event  = handover && (handover_type == EVT_JOB_ERROR);
-    error_client = CL_DESC;
-    case (handover_source)
-      SRC_DESC_READ: error_client = CL_DESC;
-      SRC_LUMA_READ: error_client = CL_LUMA;
-      SRC_WEIGHT_READ: error_client = CL_WEIGHT;
-      SRC_CAND_WRITE: error_client = CL_CAND;
-      default: error_event = 1'b0;
-    endcase
-  end
-
   // Last error, cleared by any write
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -465,12 +449,6 @@ module sqb_host_regs
       last_error[7:0] <= fault_index;
       last_error[10:8] <= fault_client;
       last_error[13:12] <= fault_resp;
-    end else if (error_event) begin
-      last_error <= '0;
-      last_error[ERROR_SET_BIT] <= 1'b1;
-      last_error[7:0] <= handover_index;
-      last_error[10:8] <= error_client;
-      last_error[13:12] <= handover_resp;
     end else if (reg_write && word_addr == REG_LAST_ERROR) begin
       last_error <= '0;
     end

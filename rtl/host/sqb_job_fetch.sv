@@ -73,10 +73,10 @@ module sqb_job_fetch
     end else begin
       if (desc_req_valid && desc_req_ready) begin
         desc_req_valid <= 1'b0;
-        job_fetch <= fetch_next;
       end else if (start_read) begin
         desc_req_valid <= 1'b1;
         in_flight <= 1'b1;
+        job_fetch <= fetch_next;
       end
       if (desc_done) begin
         in_flight <= 1'b0;

@@ -1,0 +1,157 @@
+// Host port invariants
+
+module sqb_host_chk
+  import sqb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic soft_reset,
+
+    // Register port
+    input logic s_axil_awready,
+    input logic s_axil_wready,
+    input logic s_axil_arready,
+    input logic s_axil_bvalid,
+    input logic s_axil_bready,
+    input logic [1:0] s_axil_bresp,
+    input logic s_axil_rvalid,
+    input logic s_axil_rready,
+    input logic [AXIL_DW-1:0] s_axil_rdata,
+    input logic [1:0] s_axil_rresp,
+
+    // Event queue
+    input logic [3:0] fifo_count,
+    input logic fifo_push,
+    input logic fifo_pop,
+
+    // Memory requests
+    input logic desc_req_valid,
+    input logic desc_req_ready,
+    input logic [AXI_AW-1:0] desc_req_addr,
+    input logic slot_req_valid,
+    input logic slot_req_ready,
+    input logic [AXI_AW-1:0] slot_req_addr,
+    input logic slot_rsp_valid,
+    input logic [AXI_DW-1:0] slot_rsp_data,
+    input logic slot_done,
+    input logic slot_done_err,
+    input logic write_req_valid,
+    input logic write_req_ready,
+    input logic [AXI_AW-1:0] write_req_addr,
+    input logic [2:0] write_req_beats,
+    input logic [AXI_DW-1:0] write_req_data,
+    input logic [AXI_STRBW-1:0] write_req_strb
+);
+  localparam int unsigned SLOT_BYTES = WORD_BITS / 8;
+  localparam int unsigned SLOTS_PER_BEAT = BEAT_BYTES / SLOT_BYTES;
+
+  logic host_rst_n;
+  logic [AXI_AW-1:0] read_addr;
+  logic [SLOTS_PER_BEAT-1:0] read_valid_bits;
+  logic beat_seen;
+  logic clear_known;
+  logic write_ok;
+
+  assign host_rst_n = rst_n && !soft_reset;
+
+  // Check ready stays low in reset
+  a_ready_in_reset :
+  assert property (@(posedge clk) !host_rst_n |-> !s_axil_awready && !s_axil_wready &&
+                   !s_axil_arready);
+
+  // Check responses hold until taken
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!host_rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!host_rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+
+  // Check memory requests hold until accepted
+  a_desc_stable :
+  assert property (@(posedge clk) disable iff (!host_rst_n)
+      desc_req_valid && !desc_req_ready |=> desc_req_valid && $stable(
+      desc_req_addr
+  ));
+
+  a_slot_stable :
+  assert property (@(posedge clk) disable iff (!host_rst_n)
+      slot_req_valid && !slot_req_ready |=> slot_req_valid && $stable(
+      slot_req_addr
+  ));
+
+  a_write_stable :
+  assert property (@(posedge clk) disable iff (!host_rst_n)
+      write_req_valid && !write_req_ready |=> write_req_valid && $stable(
+      write_req_addr
+  ) && $stable(
+      write_req_data
+  ) && $stable(
+      write_req_strb
+  ));
+
+  // Check the event queue never overflows or underflows
+  a_fifo_bound :
+  assert property (@(posedge clk) disable iff (!host_rst_n) fifo_count <= 4'(EVT_FIFO_DEPTH));
+
+  a_fifo_push :
+  assert property (@(posedge clk) disable iff (!host_rst_n)
+      fifo_push && !fifo_pop |-> fifo_count < 4'(EVT_FIFO_DEPTH));
+
+  a_fifo_pop :
+  assert property (@(posedge clk) disable iff (!host_rst_n) fifo_pop |-> fifo_count != '0);
+
+  // Track the slot beat most recently read
+  always_ff @(posedge clk) begin
+    if (!host_rst_n) begin
+      beat_seen   <= 1'b0;
+      clear_known <= 1'b0;
+    end else begin
+      if (slot_req_valid && slot_req_ready) begin
+        beat_seen   <= 1'b0;
+        clear_known <= 1'b0;
+      end else if (slot_done) begin
+        clear_known <= !slot_done_err && (beat_seen || slot_rsp_valid);
+      end else if (write_req_valid && write_req_ready) begin
+        clear_known <= 1'b0;
+      end
+      if (slot_rsp_valid) begin
+        beat_seen <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_req_valid && slot_req_ready) begin
+      read_addr <= slot_req_addr;
+    end
+    if (slot_rsp_valid) begin
+      for (int w = 0; w < SLOTS_PER_BEAT; w++) begin
+        read_valid_bits[w] <= slot_rsp_data[w*WORD_BITS+EVT_VALID_BIT];
+      end
+    end
+  end
+
+  // A write must cover exactly one slot that the last read found clear
+  always_comb begin
+    write_ok = 1'b0;
+    for (int w = 0; w < SLOTS_PER_BEAT; w++) begin
+      if (write_req_strb == (AXI_STRBW'({SLOT_BYTES{1'b1}}) << (w * SLOT_BYTES))) begin
+        write_ok = !read_valid_bits[w] && write_req_data[w*WORD_BITS+EVT_VALID_BIT];
+      end
+    end
+  end
+
+  // Check an event never lands on a valid slot
+  a_event_write_clear :
+  assert property (@(posedge clk) disable iff (!host_rst_n)
+      write_req_valid && write_req_ready |->
+      clear_known && write_ok && (write_req_addr == read_addr) && (write_req_beats == 3'd1));
+endmodule

@@ -91,7 +91,7 @@ def chain(rng, build, layers, tie_fraction=0.25, base=0, thr_start=0, wt_start=0
     dst = first_dst
     for i, layer in enumerate(layers):
         layer.dst = dst
-        layer.src = 1 - dst
+        layer.src = 0 if layer.opcode == CONV_PLANE8 else 1 - dst
         if i > 0:
             layer.cin = layers[i - 1].cout
         layer.thr = thr

@@ -24,6 +24,9 @@ Result fields:
     ties        Tie per pre-activation exactly on its threshold
     frame       FrameState after the job
     reject      (table index, reason) or None
+    other_events  events the block may report instead: a bank-fit reject
+                whose next entry is itself invalid may be reported as that
+                entry's reject
     bank_image(initial=None)  words known to be in the banks after the job
 """
 
@@ -168,6 +171,7 @@ class Result:
     ties: list
     frame: FrameState
     reject: tuple = None
+    other_events: list = dataclasses.field(default_factory=list)
 
     @property
     def maps(self):
@@ -189,9 +193,8 @@ class Result:
         for run in self.layers:
             if run.layer.opcode == CONV_PLANE8:
                 ring_bank = 1 - run.layer.dst
-                ring_words = RING_ROWS * ring_pitch(run.in_w)
-                for linear in range(ring_words):
-                    image.pop((ring_bank << layout.BANK_BIT) | linear, None)
+                for address in [a for a in image if (a >> layout.BANK_BIT) == ring_bank]:
+                    del image[address]
             image.update(run.map)
         return image
 
@@ -446,6 +449,13 @@ def _reader_k(table, index, layer):
     return unpack_entry(table[index + 1]).k
 
 
+def _next_reason(build, table, entry_index, layer, in_w, in_h):
+    following = unpack_entry(table[entry_index + 1])
+    reader_k = _reader_k(table, entry_index + 1, following)
+    shape = geometry(following, in_w, in_h, reader_k)
+    return reject_reason(build, following, 1, entry_index + 1, layer, *shape[2:4], shape[5])
+
+
 def run_job(build, network, desc, image=None, frame=None, *, cand_thresh=0, index=0,
             read_error=None):
     programmed = program(network, build) if isinstance(network, Network) else network
@@ -483,7 +493,12 @@ def run_job(build, network, desc, image=None, frame=None, *, cand_thresh=0, inde
                                row_pitch)
         if reason:
             event = event_rejected(index, entry_index, reason)
-            return Result(runs, [], event, ties, start_frame, (entry_index, reason))
+            result = Result(runs, [], event, ties, start_frame, (entry_index, reason))
+            if reason == REJ_BANK_FIT and reader_k != 1:
+                following = _next_reason(build, programmed.table, entry_index, layer, out_w, out_h)
+                if following:
+                    result.other_events.append(event_rejected(index, entry_index + 1, following))
+            return result
 
         run = LayerResult(position, entry_index, layer, in_w, in_h, conv_w, conv_h, out_w, out_h,
                           per_pixel, row_pitch, reader_k)

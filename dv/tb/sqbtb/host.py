@@ -1,0 +1,104 @@
+# Register driver on the AXI4-Lite port
+
+import logging
+
+from cocotbext.axi import AxiLiteMaster
+
+from . import regs
+from .regs import Resp
+
+
+class AxilError(Exception):
+    def __init__(self, kind, address, resp):
+        super().__init__(f"{kind} at 0x{address:04x} answered {Resp(resp).name}")
+        self.address = address
+        self.resp = resp
+
+
+class Registers:
+    """Named register access, table windows, the debug window and the perf counters."""
+
+    def __init__(self, bus, clock, reset):
+        self.master = AxiLiteMaster(bus, clock, reset, reset_active_level=False)
+        self.log = logging.getLogger("cocotb.tb.regs")
+
+    # Raw access
+
+    async def read_raw(self, address):
+        response = await self.master.read(address, 4)
+        return int.from_bytes(response.data, "little"), int(response.resp)
+
+    async def write_raw(self, address, value):
+        response = await self.master.write(address, (value & 0xFFFFFFFF).to_bytes(4, "little"))
+        return int(response.resp)
+
+    async def read_addr(self, address):
+        value, resp = await self.read_raw(address)
+        if resp != Resp.OKAY:
+            raise AxilError("read", address, resp)
+        return value
+
+    async def write_addr(self, address, value):
+        resp = await self.write_raw(address, value)
+        if resp != Resp.OKAY:
+            raise AxilError("write", address, resp)
+
+    # Named registers
+
+    async def read(self, name):
+        return await self.read_addr(regs.REGISTERS[name])
+
+    async def write(self, name, value):
+        await self.write_addr(regs.REGISTERS[name], value)
+
+    async def field(self, register, name):
+        return regs.get_field(register, name, await self.read(register))
+
+    async def status(self):
+        value = await self.read("STATUS")
+        return {name: regs.get_field("STATUS", name, value) for name in regs.FIELDS["STATUS"]}
+
+    async def control(self, enable=1, **pulses):
+        await self.write("CTRL", regs.make_value("CTRL", ENABLE=enable, **pulses))
+
+    async def abort(self, enable=1):
+        await self.control(enable=enable, ABORT=1)
+
+    async def clear_interrupts(self, mask=0xF):
+        await self.write("INT_STATUS", mask)
+
+    # Tables
+
+    async def write_entry(self, index, words):
+        for word_index, word in enumerate(words):
+            await self.write_addr(regs.OPC_WINDOW + 16 * index + 4 * word_index, word)
+
+    async def read_entry(self, index):
+        return [await self.read_addr(regs.OPC_WINDOW + 16 * index + 4 * w) for w in range(4)]
+
+    async def write_threshold(self, index, threshold, flip):
+        await self.write_addr(regs.THR_WINDOW + 4 * index,
+                              (threshold & 0xFFFF) | ((flip & 1) << 16))
+
+    async def read_threshold(self, index):
+        return await self.read_addr(regs.THR_WINDOW + 4 * index)
+
+    # Debug window
+
+    async def debug_read(self, address, count):
+        await self.write("DBG_ADDR", address)
+        return [await self.read("DBG_DATA") for _ in range(count)]
+
+    async def debug_write(self, address, words):
+        await self.write("DBG_ADDR", address)
+        for word in words:
+            await self.write("DBG_DATA", word)
+
+    # Performance counters
+
+    async def perf(self, layers=0):
+        names = [name for name in regs.REGISTERS if name.startswith("PERF_")]
+        counters = {name[5:].lower(): await self.read(name) for name in names}
+        counters["layer"] = [await self.read_addr(regs.PERF_LAYER_BASE + 4 * i)
+                             for i in range(layers)]
+        return counters

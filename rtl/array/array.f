@@ -1,0 +1,2 @@
+rtl/array/sqb_popcount.sv
+rtl/array/sqb_array.sv

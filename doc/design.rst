@@ -1,0 +1,229 @@
+Snoqualmie-BNN design
+=====================
+
+Snoqualmie-BNN is built from seven units around one issue stream. The
+sequencer turns each opcode entry into a stream of vector commands, one per
+cycle. The scratchpad gathers the activation vector of each command, the
+weight buffer reads the matching weight row, the array accumulates, and
+post-processing thresholds, pools and packs the results into the other bank.
+The host port and the DMA connect the engine to firmware and DRAM. This page
+is for the team's members. What firmware and the tests see is specified in
+the interface specification, and this page does not repeat it.
+
+Units
+-----
+
+Units talk through SystemVerilog interfaces with modports (``rtl/common``),
+and the top level ``sqb_top`` has flat ports. Every unit sits in its own
+folder under ``rtl/`` with a file list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Unit
+     - Modules
+     - Work
+   * - Host port
+     - ``sqb_host``, ``sqb_host_regs``, ``sqb_host_tables``,
+       ``sqb_job_fetch``, ``sqb_event_writer``, ``sqb_host_perf``
+     - AXI4-Lite registers, opcode and threshold tables, debug window,
+       job ring fetch, event writer with coalescing, performance counters,
+       abort and soft reset.
+   * - Sequencer
+     - ``sqb_seq``, ``sqb_seq_decode``, ``sqb_seq_loop``, ``sqb_seq_slots``
+     - Job and layer control, entry checks one layer ahead, loop nest and
+       issue, weight and threshold slot management, bank ownership,
+       teardown.
+   * - DMA
+     - ``sqb_dma``, ``sqb_dma_rd``, ``sqb_dma_wr``
+     - AXI4 master, client priority, burst split, error capture, per-client
+       flush.
+   * - Scratchpad
+     - ``sqb_spad``, ``sqb_spad_bank``, ``sqb_gather``,
+       ``sqb_gather_taps``, ``sqb_dst_port``, ``sqb_spad_debug``
+     - Two banks of eight 32-bit sub-banks, vector gather with border
+       masking, plane-mode luma ring and slicing, destination writes with
+       read-merge-write, debug access.
+   * - Weight buffer
+     - ``sqb_wbuf``
+     - Two halves of ``4096/VEC_BITS`` chunk rows, filled from DMA beats,
+       read one row per cycle.
+   * - Array
+     - ``sqb_array``, ``sqb_popcount``
+     - ``LANES`` lanes of ``VEC_BITS`` bits, XNOR or AND popcount,
+       accumulators.
+   * - Post-processing
+     - ``sqb_post`` and its parts
+     - Thresholds, 2x2 OR pooling, packing, SCORE bias and saturation,
+       candidate emitter.
+
+The shared package ``sqb_pkg`` holds the widths, field positions, enums and
+the map placement functions. RAMs are reached only through ``sqb_ram_1p``,
+which maps arrays above 4,096 bits to the PDK's single-port macros and keeps
+smaller ones in flops. FIFOs and skid buffers are ``sqb_fifo`` and
+``sqb_skid``.
+
+Issue pipeline
+--------------
+
+The issue stream carries one command per cycle with no backpressure. A
+command names the channel group, the output pixel (or eight-pixel tile in
+plane mode), the chunk (or bit plane), the weight slot, and the first, last,
+group-last and layer-last flags. The loop order is group, output row, output
+column or tile, chunk or plane.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Stage
+     - Work
+   * - Decode
+     - Per flattened word the tap (dy, dx) and channel word from per-layer
+       tap tables built by counters, input coordinates and the in-frame flag.
+   * - Address
+     - Linear word from per-row bases, sub-bank and line, addresses rotated
+       onto the sub-banks.
+   * - Read
+     - Sub-bank reads. The weight buffer reads the row of the same command.
+   * - Align
+     - Words rotated into chunk order, live-word mask and count.
+   * - Array 1 to 3
+     - XNOR gated by the live-word mask (binary) or AND with out-of-frame
+       bits zeroed (plane), then a popcount tree that forms eight 32-bit
+       segment counts first.
+   * - Array 4
+     - Accumulate. Binary ``acc += 2*pop - 32*live``. Plane, per segment,
+       ``acc += (2*pop - ones) << plane``.
+   * - Post
+     - Threshold or bias, pooling, packing, destination write, candidate.
+
+The gather pads both modes to ``GATHER_LAT`` (8) cycles, so the vector and
+the weight row reach the array together. The live-word mask gates the XNOR
+result rather than zeroing the activation, because a zeroed word still
+matches every -1 weight bit.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Memory
+     - Default size
+     - Macros
+   * - Scratchpad
+     - 2 banks x 8 sub-banks x 4,096 x 32
+     - Two 2048x39 macros per sub-bank.
+   * - Weight buffer
+     - 2 halves x 16 rows x 16 lanes x 256 bits
+     - Sixteen 64x256 macros per half, 16 rows used.
+   * - Opcode table
+     - 64 x 128
+     - One 64x256 macro.
+   * - Threshold table
+     - 2,048 x 17
+     - One 2048x39 macro.
+   * - Pooling line buffer, FIFOs, tap tables
+     - small
+     - Flops.
+
+The macros have no write mask. Destination words shared by several channel
+groups are therefore written whole by the first group and merged by read and
+write by the later ones, which takes a second access to the sub-bank.
+
+Map placement
+-------------
+
+A map is stored row by row with ``G`` words per pixel and a pitch chosen for
+the kernel of the layer that reads it, so that any window's flattened words
+fall on consecutive sub-banks and a chunk is read in one cycle with a rotate.
+Because the pitch of layer n's output needs the kernel of layer n+1, and
+the bank-fit check of layer n+1 needs the kernel of layer n+2, the sequencer
+reads the kernel and last flag two entries ahead.
+
+Maps with eight words per pixel (256 channels) rotate the sub-bank by the
+pixel column. Without the rotation every pixel starts on sub-bank 0, so all
+later-group merges of one output row hit the same sub-bank and an unpooled
+256-channel plane layer drops to half rate in its odd groups.
+
+In plane mode the bank that is not the destination holds a ring of 32 luma
+rows with a row pitch of ``8n+4`` words, so adjacent rows land on opposite
+halves of the sub-banks. The luma fill keeps one burst of buffering and
+yields the sub-bank ports to the gather. Each channel group restarts the
+ring, and the fill fetches the next group's first rows while the current
+group ends.
+
+Data flow of a job
+------------------
+
+1. The job fetch reads the descriptor at the fetch index, checks it and
+   offers it to the sequencer. It may prefetch the next descriptor while a
+   job runs.
+2. The sequencer accepts the job when it is enabled, not halted and the
+   event FIFO has room. It broadcasts the job context, reads entries t and
+   t+1 and the kernel and last flag of t+2, and checks them.
+3. For each layer it loads the first group's weights and thresholds into a
+   free slot, starts the layer once its source bank is no longer being
+   written, and issues the loop nest. While a group runs, the next group's
+   weights and thresholds load into the other slot. During the last group
+   of a layer, the other slot loads the first group of the next layer.
+4. Post-processing writes the packed map into the destination bank and, for
+   a SCORE layer with candidates, queues candidate records for the DMA.
+5. After the last layer's writes have committed and every candidate write
+   has its response, the sequencer hands the done event to the event writer
+   and the consumer index advances.
+6. The event writer checks the slot, writes the entry and updates the frame
+   count and the coalescing timer.
+
+Flow control
+------------
+
+The array and post-processing never stall. The issue stage is the only place
+that waits. It sends a command only when the group's weight slot is ready,
+the input words or luma rows are present, post-processing has a credit for
+every pixel already in flight (``POST_CREDITS``), and the bank rule allows
+the layer to read its source. Stall cycles are charged to the first of these
+causes that blocks, which is what the performance counters report.
+
+The DMA issues a read burst only when its client has room for every beat,
+and a write address only when it holds the burst's data. Read data therefore
+never waits on a client, and W beats never wait on another unit.
+
+Weight slots move through free, loading, ready and in use. A slot becomes
+free when the weight buffer reads the row of its group's last command, and
+threshold slots follow the same cycle in post-processing.
+
+Teardown
+--------
+
+Every abnormal end of a job (AXI error, rejected layer, abort) takes one
+path in the sequencer:
+
+1. Stop issuing and assert ``flush``.
+2. Wait until the scratchpad, weight buffer, array, post-processing and the
+   job's DMA traffic report idle. The DMA discards outstanding luma and
+   weight data up to the last beat of each burst and completes candidate
+   writes whose address was issued.
+3. Restore the frame's candidate count, address and truncation flag saved
+   at job start.
+4. Drop the look-ahead context, free both slots and clear the bank flags.
+5. Hand over the event.
+
+A halt after an AXI error only blocks the next job's start. Descriptor,
+event-slot and event traffic is not part of a job and is never flushed.
+Soft reset reuses the same path through ``quiesce``, then resets every unit
+once the AXI port is idle.
+
+Invariants
+----------
+
+The design rests on four invariants: no accumulator leaves its bound (2,304
+in binary mode), every output pixel of a layer is written exactly once, no
+layer reads a bank that its predecessor is still writing, and the event
+writer never overwrites a valid slot. They are checked by concurrent
+assertions in bound checker modules under ``dv/checkers``, next to the
+assertions on each unit's handshakes and FIFOs. The known issues list any
+that are not written yet.

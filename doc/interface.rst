@@ -892,7 +892,8 @@ Frame interrupt and coalescing
 Every event written counts, whatever its type. At the OKAY write response of
 an event, ``FRAME_COUNT`` decrements when ``FRAME_THRESH`` is not 0. When it
 reaches 0, ``INT_STATUS.FRAME`` is set and ``FRAME_COUNT`` reloads from
-``FRAME_THRESH``. Writing ``FRAME_THRESH`` also loads ``FRAME_COUNT``.
+``FRAME_THRESH``. Writing ``FRAME_THRESH`` also loads ``FRAME_COUNT`` and
+stops the coalescing timer.
 
 The coalescing timer starts at the write response of the first event after
 the last reload (or after reset) and is not restarted by later events. When

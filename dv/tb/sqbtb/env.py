@@ -91,7 +91,8 @@ class Testbench:
     def check_quiet_in_reset(self):
         dut = self.dut
         busy = [name for name in ("s_axil_awready", "s_axil_wready", "s_axil_arready",
-                                  "m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid")
+                                  "s_axil_bvalid", "s_axil_rvalid", "m_axi_awvalid",
+                                  "m_axi_wvalid", "m_axi_arvalid", "irq")
                 if str(getattr(dut, name).value) != "0"]
         assert not busy, f"in reset these are not low: {busy}"
 

@@ -26,8 +26,9 @@ RESET_VALUES = {
 
 # Read-write registers with the bits that hold a value
 WRITABLE = {
-    "INT_ENABLE": 0xF, "JOB_BASE": 0xFFFFFFE0, "EVQ_BASE": 0xFFFFFFF0, "FRAME_THRESH": 0xFFFF,
-    "COAL_TIMEOUT": 0xFFFFFFFF, "RETRY": 0xFFFFFFFF, "WT_BASE": 0xFFFFFFFF,
+    "INT_ENABLE": 0xF, "JOB_BASE": 0xFFFFFFE0, "JOB_SIZE": 0x1FF, "JOB_PROD": 0xFF,
+    "EVQ_BASE": 0xFFFFFFF0, "EVQ_SIZE": 0x1FFF, "FRAME_THRESH": 0xFFFF, "COAL_TIMEOUT": 0xFFFFFFFF,
+    "RETRY": 0xFFFF, "WT_BASE": 0xFFFFFFFF, "CAND_THRESH": 0xFFFF, "DBG_ADDR": 0xFFFF,
 }
 
 UNMAPPED = (0x005C, 0x0060, 0x007C, 0x00A0, 0x00FC, 0x0200, 0x0FFC, 0x1400, 0x1FFC, 0x4000, 0x8000,
@@ -85,8 +86,8 @@ async def register_reset_values(dut):
             await tb.regs.write(name, pattern)
             seen = await tb.regs.read(name)
             assert seen == pattern & mask, f"{name} wrote 0x{pattern:08x}, read 0x{seen:08x}"
-    await tb.regs.write("CAND_THRESH", 0xFFFF8000)
-    assert await tb.regs.read("CAND_THRESH") & 0xFFFF == 0x8000
+    await tb.regs.write("LAST_ERROR", 0x12345678)
+    assert await tb.regs.read("LAST_ERROR") == 0, "a write to LAST_ERROR must clear it"
 
     tb.log.info("read-only registers ignore writes")
     for name in ("ID", "BUILD", "JOB_CONS", "JOB_FETCH", "EVQ_PROD", "FRAME_COUNT", "PERF_TOTAL"):
@@ -240,12 +241,13 @@ async def full_queue_while_coalescing_expires(dut):
     """The coalescing timeout fires while the writer waits on a full queue, and nothing is lost."""
     tb = Testbench(dut)
     tb.watchdog(300000)
-    await tb.start(event_queue=2, frame_thresh=3, timeout=400, retry=50)
+    await tb.start(event_queue=2, frame_thresh=3, timeout=1000, retry=50)
     await tb.regs.write("INT_ENABLE", 1 << regs.FIELDS["INT_STATUS"]["FRAME"][0])
     await tb.jobs.post(bad(), bad(), bad(), bad())
-    await tb.cycles(200)
+    await tb.cycles(1200)
+    assert await tb.regs.read("FRAME_COUNT") == 1, "two events should have counted"
     tb.log.info("two events written, the third waits on a valid slot")
-    await tb.cycles(1500)
+    await tb.cycles(1800)
     assert (await tb.regs.status())["EVQ_OVERFLOW"] == 1
     assert await tb.regs.field("INT_STATUS", "FRAME") == 1, "coalescing timeout did not raise FRAME"
     assert int(dut.irq.value) == 1
@@ -257,7 +259,7 @@ async def full_queue_while_coalescing_expires(dut):
     await tb.cycles(100)
     assert await tb.regs.read("FRAME_COUNT") == 1
     assert await tb.regs.field("INT_STATUS", "FRAME") == 0
-    await tb.cycles(600)
+    await tb.cycles(1200)
     assert await tb.regs.field("INT_STATUS", "FRAME") == 1, "no timeout after the late events"
     assert await tb.regs.read("FRAME_COUNT") == 3
     assert not tb.events.overwrites

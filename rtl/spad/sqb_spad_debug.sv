@@ -1,0 +1,63 @@
+// Scratchpad debug access
+
+module sqb_spad_debug
+  import sqb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic req,
+    input logic write,
+    input logic [15:0] addr,
+    input logic [WORD_BITS-1:0] wdata,
+    output logic rvalid,
+    output logic [WORD_BITS-1:0] rdata,
+    output logic busy,
+    output logic ram_valid,
+    output logic ram_bank,
+    output logic [2:0] ram_sub_bank,
+    output logic ram_write,
+    output logic [LINE_W-1:0] ram_line,
+    output logic [WORD_BITS-1:0] ram_wdata,
+    input logic ram_grant,
+    input logic [SUB_BANKS-1:0][WORD_BITS-1:0] ram_rdata
+);
+  localparam int unsigned BANK_BIT = 15;
+
+  logic read_wait;
+  logic [2:0] read_sub_bank;
+
+  // Hold the access until its sub-bank is free
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ram_valid <= 1'b0;
+      read_wait <= 1'b0;
+      rvalid <= 1'b0;
+    end else begin
+      if (req) begin
+        ram_valid <= 1'b1;
+      end else if (ram_grant) begin
+        ram_valid <= 1'b0;
+      end
+      read_wait <= ram_valid && ram_grant && !ram_write;
+      rvalid <= read_wait;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req) begin
+      ram_bank <= addr[BANK_BIT];
+      ram_sub_bank <= addr[2:0];
+      ram_line <= addr[3+:LINE_W];
+      ram_write <= write;
+      ram_wdata <= wdata;
+    end
+    if (ram_valid && ram_grant) begin
+      read_sub_bank <= ram_sub_bank;
+    end
+    if (read_wait) begin
+      rdata <= ram_rdata[read_sub_bank];
+    end
+  end
+
+  assign busy = ram_valid || read_wait || rvalid;
+endmodule

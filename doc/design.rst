@@ -31,7 +31,8 @@ folder under ``rtl/`` with a file list.
        job ring fetch, event writer with coalescing, performance counters,
        abort and soft reset.
    * - Sequencer
-     - ``sqb_seq``, ``sqb_seq_decode``, ``sqb_seq_loop``, ``sqb_seq_slots``
+     - ``sqb_seq``, ``sqb_seq_ctrl``, ``sqb_seq_decode``, ``sqb_seq_loop``,
+       ``sqb_seq_slots``
      - Job and layer control, entry checks one layer ahead, loop nest and
        issue, weight and threshold slot management, bank ownership,
        teardown.
@@ -41,7 +42,8 @@ folder under ``rtl/`` with a file list.
        flush.
    * - Scratchpad
      - ``sqb_spad``, ``sqb_spad_bank``, ``sqb_gather``,
-       ``sqb_gather_taps``, ``sqb_dst_port``, ``sqb_spad_debug``
+       ``sqb_gather_taps``, ``sqb_luma_fill``, ``sqb_plane_fetch``,
+       ``sqb_plane_gather``, ``sqb_dst_port``, ``sqb_spad_debug``
      - Two banks of eight 32-bit sub-banks, vector gather with border
        masking, plane-mode luma ring and slicing, destination writes with
        read-merge-write, debug access.
@@ -54,7 +56,8 @@ folder under ``rtl/`` with a file list.
      - ``LANES`` lanes of ``VEC_BITS`` bits, XNOR or AND popcount,
        accumulators.
    * - Post-processing
-     - ``sqb_post`` and its parts
+     - ``sqb_post``, ``sqb_post_thresh``, ``sqb_post_pool``,
+       ``sqb_post_pack``, ``sqb_cand``
      - Thresholds, 2x2 OR pooling, packing, SCORE bias and saturation,
        candidate emitter.
 

@@ -10,8 +10,10 @@ plan found five more cases (DR-17 to DR-21).
 Severity is serious where the case gives wrong results, loses or duplicates
 data or hangs the block, and minor where it costs performance, test time or
 a check that should have been there. The last column names the test that
-covers the case. Planned means that the test does not exist yet, and the
-known issues list those cases.
+covers the case, by its path under ``dv/tests`` and its test function.
+Planned means that the test does not exist yet, and the known issues list
+those cases. The top-level tests named here exist, but they run only once
+every unit is in the top level.
 
 Findings
 --------
@@ -33,7 +35,8 @@ Findings
      - serious
      - The live-word mask gates the XNOR result in the first array stage.
        Plane mode keeps zeroed activations, because it uses AND.
-     - planned
+     - ``unit/array/test_array.py`` ``binary_back_to_back``,
+       ``top/test_compute.py`` ``conv_bin_shapes`` (3x3 on 32 channels)
    * - DR-2
      - The pitch of layer n's output depends on layer n+1's kernel, and the
        bank-fit check of layer n+1 depends on layer n+2's kernel. A 160x101
@@ -44,7 +47,8 @@ Findings
      - The sequencer reads entries t and t+1 and the kernel and last flag
        of t+2 before a job's first issue, and entry n+1 with the kernel and
        last flag of n+2 while layer n runs.
-     - planned
+     - Model: ``model/test_model_rules.py``
+       ``test_bank_fit_depends_on_the_next_kernel``. RTL: planned
    * - DR-3
      - In the 128-bit build a 3x3, 256-channel group has 18 chunks, but a
        weight buffer half had 16 rows. Chunks 16 and 17 overwrote chunks 0
@@ -61,7 +65,7 @@ Findings
      - serious
      - A fetch index kept apart from the consumer index. A descriptor is
        read only while the fetch index differs from the producer index.
-     - planned
+     - ``top/test_host.py`` ``stale_slot_not_fetched``
    * - DR-5
      - A SLVERR on a weight burst of group 6 while group 5 runs ended the
        job, but the loading half never became ready or free, a half loaded
@@ -83,7 +87,8 @@ Findings
        discarded and its candidate writes completed. Descriptor, slot and
        event transfers complete normally, and a prefetched descriptor's
        error is held until that job becomes current.
-     - planned
+     - ``unit/dma/test_dma.py`` ``flush_in_flight``. Held descriptor
+       error: planned
    * - DR-7
      - A SLVERR on an event write stopped the writer while the engine went
        idle. An abort while idle does nothing, so only a reset recovered,
@@ -93,7 +98,8 @@ Findings
        ``LAST_ERROR``. Firmware reinitializes the queue and writes
        ``CTRL.EVQ_RESTART``, and the writer resumes at slot 0 with that
        event.
-     - planned
+     - ``top/test_host.py`` ``event_write_error_restart``,
+       ``slot_read_error_restart``
    * - DR-8
      - Plane mode, k5 s2, width 160. An eight-row luma ring led by one
        output row (80 cycles) while a row fetch takes about 140 cycles, so
@@ -118,7 +124,8 @@ Findings
      - minor
      - A layer whose cin differs from the previous layer's cout is
        rejected (CIN_CHAIN).
-     - planned
+     - Model: ``model/test_model_rules.py``
+       ``test_later_layer_rejections``. RTL: planned
    * - DR-11
      - At 32 lanes a SCORE record with 32 channels did not fit 64 bytes, and
        a 48-byte record could cross a 4 KiB boundary.
@@ -132,21 +139,23 @@ Findings
      - minor
      - SCORE writes its saturated scores to its destination bank, where the
        debug window reads them.
-     - planned
+     - ``top/test_compute.py`` ``score_with_candidates``
    * - DR-13
      - The candidate cap was per job, while a frame is several scale jobs
        and the cap is per frame.
      - minor
      - A frame-start flag in the descriptor. Count and write address run
        across the scales of a frame.
-     - planned
+     - ``top/test_compute.py`` ``candidate_cap_per_frame``,
+       ``model/test_model_rules.py`` ``test_frame_spans_jobs``
    * - DR-14
      - An abort written in the cycle in which a job hands over its
        completion. Both paths posted an event and advanced the consumer
        index.
      - minor
      - The handover wins, and the abort finds no job running.
-     - planned
+     - ``top/test_host.py`` ``abort_around_handover`` (job-error
+       events). Completion events: planned
    * - DR-15
      - At the smallest pyramid scale the previous layer's last group runs
        for 120 cycles while the next layer's first weight group takes about
@@ -171,7 +180,8 @@ Findings
      - The block tracks whether a frame is open. A bad frame-start
        descriptor closes it, and a job without frame start while the frame
        is closed ends with a job-error event and writes nothing.
-     - planned
+     - Model: ``model/test_model_rules.py`` ``test_frame_open_rules``.
+       RTL: planned
    * - DR-18
      - A reset of the block alone, with bursts in flight. The interconnect
        still expected W beats and offered R beats and B responses that the
@@ -180,7 +190,9 @@ Findings
      - ``rst_n`` must also reset the connected AXI interconnect and memory.
        A soft reset stops new requests, completes the bursts already issued
        and only then resets the logic.
-     - planned
+     - ``top/test_host.py`` ``reset_mid_traffic``,
+       ``unit/dma/test_dma.py`` ``quiesce_then_reset``,
+       ``reset_mid_burst``
    * - DR-19
      - An aborted SCORE job had already written some records. Its
        candidates stayed inside the frame's list, counted, and the next
@@ -188,7 +200,8 @@ Findings
      - serious
      - The candidate count, write address and truncation flag are saved at
        job start and restored by the common teardown.
-     - planned
+     - Model: ``model/test_model_rules.py``
+       ``test_rejection_restores_the_frame`` (rejection). Abort: planned
    * - DR-20
      - An abort written while a job was tearing down after an AXI error.
        The plan allowed both an aborted event with the halt cleared and an
@@ -205,4 +218,5 @@ Findings
      - minor
      - When a pixel has eight words, its sub-bank is rotated by the pixel
        column.
-     - planned
+     - Placement: ``top/test_compute.py`` ``conv_bin_shapes`` (256
+       output channels). Rate: planned

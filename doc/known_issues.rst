@@ -12,11 +12,8 @@ data corruption or hang.
    * - Issue
      - Reason
    * - Post-processing (thresholds, pooling, packing, SCORE, candidates) is
-       not in the repository.
+       not in the repository, so the top level does not elaborate.
      - The unit is still being written.
-   * - The sequencer and scratchpad have no unit tops (``sqb_seq``,
-       ``sqb_spad``) yet, so the top level does not elaborate.
-     - Their parts are still being written.
    * - No job runs end to end at the top level, and the three performance
        targets are not measured.
      - The top level needs every unit.

@@ -18,7 +18,7 @@ random_network(rng, build, width, height, first=None, depth=None) -> Network
 import numpy as np
 
 from . import layout
-from .model import geometry, reject_reason, words_per_pixel
+from .model import geometry, reject_reason
 from .packer import CONV_BIN, CONV_PLANE8, SCORE, BatchNorm, Layer, Network, assign_weights
 
 
@@ -164,4 +164,4 @@ def map_words(bits, bank, reader_k):
 
 
 __all__ = ["random_frame", "random_bits", "random_signs", "random_batchnorm", "chain",
-           "reference_detector", "fits", "random_network", "map_words", "words_per_pixel"]
+           "reference_detector", "fits", "random_network", "map_words"]

@@ -1,6 +1,6 @@
 """Transaction-level model of one job.
 
-run_job(build, network, desc, image=None, frame=None, *, cand_thresh=0,
+run_job(build, network, desc, image=None, frame_state=None, *, cand_thresh=0,
         index=0, read_error=None) -> Result
 
 network     Network (packed here with the build) or Programmed(table,
@@ -10,7 +10,7 @@ desc        Descriptor
 image       luma frame (height, width) uint8 for a CONV_PLANE8 first layer;
             for a CONV_BIN or SCORE first layer the preloaded map as bits
             (cin, height, width) or as {debug address: word}
-frame       FrameState before the job (default: no frame open)
+frame_state FrameState before the job (default: no frame open)
 index       the job's ring index, copied into the event
 read_error  AXI response of a failed descriptor read, or None
 
@@ -22,7 +22,7 @@ Result fields:
     candidates  Candidate records written by this job
     event       32-bit event entry with valid set and wrap clear
     ties        Tie per pre-activation exactly on its threshold
-    frame       FrameState after the job
+    frame_state FrameState after the job
     reject      (table index, reason) or None
     other_events  events the block may report instead: a bank-fit reject
                 whose next entry is itself invalid may be reported as that
@@ -169,7 +169,7 @@ class Result:
     candidates: list
     event: int
     ties: list
-    frame: FrameState
+    frame_state: FrameState
     reject: tuple = None
     other_events: list = dataclasses.field(default_factory=list)
 
@@ -424,7 +424,7 @@ def sat16(values):
 
 # Job
 
-def _first_input(build, layer, desc, image):
+def _first_input(layer, desc, image):
     if image is None:
         raise ModelError("the first layer needs a frame or a preloaded map")
     if layer.opcode == CONV_PLANE8:
@@ -456,10 +456,10 @@ def _next_reason(build, table, entry_index, layer, in_w, in_h):
     return reject_reason(build, following, 1, entry_index + 1, layer, *shape[2:4], shape[5])
 
 
-def run_job(build, network, desc, image=None, frame=None, *, cand_thresh=0, index=0,
+def run_job(build, network, desc, image=None, frame_state=None, *, cand_thresh=0, index=0,
             read_error=None):
     programmed = program(network, build) if isinstance(network, Network) else network
-    frame = frame or FrameState()
+    frame = frame_state or FrameState()
 
     # Descriptor read error and descriptor checks
     if read_error is not None:
@@ -503,7 +503,7 @@ def run_job(build, network, desc, image=None, frame=None, *, cand_thresh=0, inde
         run = LayerResult(position, entry_index, layer, in_w, in_h, conv_w, conv_h, out_w, out_h,
                           per_pixel, row_pitch, reader_k)
         if position == 0:
-            current = _first_input(build, layer, desc, image)
+            current = _first_input(layer, desc, image)
 
         # Pre-activation sums
         if layer.opcode == CONV_PLANE8:

@@ -1,11 +1,9 @@
 # Model against the unfolded graph in onnxruntime
 
-import dataclasses
-
 import numpy as np
 import pytest
 
-from sqbmodel import gen, layout, onnx_check, packer
+from sqbmodel import gen, onnx_check, packer
 from sqbmodel.model import EVT_DONE, decode_event, run_job
 from sqbmodel.packer import CONV_BIN, CONV_PLANE8, SCORE, BatchNorm, Build, Descriptor, Layer
 

@@ -65,7 +65,8 @@ Findings
      - serious
      - A fetch index kept apart from the consumer index. A descriptor is
        read only while the fetch index differs from the producer index.
-     - ``top/test_host.py`` ``stale_slot_not_fetched``
+     - ``top/test_host.py`` ``stale_slot_not_fetched``,
+       ``unit/host/test_host.py`` ``test_job_fetch_ring``
    * - DR-5
      - A SLVERR on a weight burst of group 6 while group 5 runs ended the
        job, but the loading half never became ready or free, a half loaded
@@ -87,8 +88,8 @@ Findings
        discarded and its candidate writes completed. Descriptor, slot and
        event transfers complete normally, and a prefetched descriptor's
        error is held until that job becomes current.
-     - ``unit/dma/test_dma.py`` ``flush_in_flight``. Held descriptor
-       error: planned
+     - ``unit/dma/test_dma.py`` ``flush_in_flight``,
+       ``unit/host/test_host.py`` ``test_held_descriptor_error``
    * - DR-7
      - A SLVERR on an event write stopped the writer while the engine went
        idle. An abort while idle does nothing, so only a reset recovered,
@@ -99,7 +100,8 @@ Findings
        ``CTRL.EVQ_RESTART``, and the writer resumes at slot 0 with that
        event.
      - ``top/test_host.py`` ``event_write_error_restart``,
-       ``slot_read_error_restart``
+       ``slot_read_error_restart``, ``unit/host/test_host.py``
+       ``test_event_error_restart``
    * - DR-8
      - Plane mode, k5 s2, width 160. An eight-row luma ring led by one
        output row (80 cycles) while a row fetch takes about 140 cycles, so
@@ -192,7 +194,8 @@ Findings
        and only then resets the logic.
      - ``top/test_host.py`` ``reset_mid_traffic``,
        ``unit/dma/test_dma.py`` ``quiesce_then_reset``,
-       ``reset_mid_burst``
+       ``reset_mid_burst``, ``unit/host/test_host.py``
+       ``test_soft_reset``
    * - DR-19
      - An aborted SCORE job had already written some records. Its
        candidates stayed inside the frame's list, counted, and the next

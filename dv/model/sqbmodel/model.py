@@ -22,7 +22,7 @@ Result fields:
     candidates  Candidate records written by this job
     event       32-bit event entry with valid set and wrap clear
     ties        Tie per pre-activation exactly on its threshold
-    frame_state FrameState after the job
+    frame       FrameState after the job
     reject      (table index, reason) or None
     other_events  events the block may report instead: a bank-fit reject
                 whose next entry is itself invalid may be reported as that
@@ -169,7 +169,7 @@ class Result:
     candidates: list
     event: int
     ties: list
-    frame_state: FrameState
+    frame: FrameState
     reject: tuple = None
     other_events: list = dataclasses.field(default_factory=list)
 

@@ -100,7 +100,7 @@ def test_candidate_cap_and_truncation(rng):
     assert (last.x, last.y, last.address) == (1023 % 40, 1023 // 40, 0x10000 + 64 * 1023)
     event = decode_event(result.event)
     assert (event["count"], event["trunc"]) == (1024, 1)
-    assert result.frame_state == FrameState(open=True, count=1024, trunc=True, base=0x10000)
+    assert result.frame == FrameState(open=True, count=1024, trunc=True, base=0x10000)
 
 
 def test_frame_spans_jobs(rng):
@@ -117,7 +117,7 @@ def test_frame_spans_jobs(rng):
 
     print("second scale appends and hits the cap")
     second_desc = Descriptor(width=width, height=height, frame_start=0, cand_base=0x9000)
-    second = run_job(Build(), network, second_desc, bits, first.frame_state, cand_thresh=0, index=5)
+    second = run_job(Build(), network, second_desc, bits, first.frame, cand_thresh=0, index=5)
     assert len(second.candidates) == 424
     assert second.candidates[0].number == 600
     assert second.candidates[0].address == 0x2000 + 64 * 600
@@ -126,10 +126,10 @@ def test_frame_spans_jobs(rng):
     assert decode_event(second.event)["trunc"] == 1
 
     print("third job drops everything, next frame starts over")
-    third = run_job(Build(), network, second_desc, bits, second.frame_state, cand_thresh=0)
+    third = run_job(Build(), network, second_desc, bits, second.frame, cand_thresh=0)
     assert third.candidates == [] and decode_event(third.event)["count"] == 1024
     fourth = run_job(Build(), network, Descriptor(width=width, height=height, cand_base=0x40),
-                     bits, third.frame_state, cand_thresh=0)
+                     bits, third.frame, cand_thresh=0)
     assert fourth.candidates[0].address == 0x40
     assert decode_event(fourth.event)["trunc"] == 0
 
@@ -143,22 +143,22 @@ def test_frame_open_rules(rng):
     print("no frame open")
     closed = run_job(Build(), network, appending, bits, FrameState(), index=2)
     assert closed.event == model.event_error(2, model.SRC_FRAME_CLOSED)
-    assert closed.candidates == [] and not closed.frame_state.open
+    assert closed.candidates == [] and not closed.frame.open
 
     print("a failing frame-start descriptor closes the frame")
     bad = Descriptor(width=3, height=3, frame_start=1, cand_base=0x20)
     result = run_job(Build(), network, bad, bits, open_frame, index=3)
     assert result.event == model.event_error(3, model.SRC_DESC_CHECK,
                                              fault=packer.DESC_CAND_ALIGN)
-    assert not result.frame_state.open
-    after = run_job(Build(), network, appending, bits, result.frame_state)
+    assert not result.frame.open
+    after = run_job(Build(), network, appending, bits, result.frame)
     assert decode_event(after.event)["source"] == model.SRC_FRAME_CLOSED
 
     print("a failing appending descriptor leaves it open")
     bad = Descriptor(width=700, height=3, frame_start=0)
     result = run_job(Build(), network, bad, bits, open_frame)
     assert decode_event(result.event)["fault"] == packer.DESC_WIDTH
-    assert result.frame_state == open_frame
+    assert result.frame == open_frame
 
     print("a check failure is reported before a closed frame")
     result = run_job(Build(), network, bad, bits, FrameState())
@@ -167,7 +167,7 @@ def test_frame_open_rules(rng):
     print("a descriptor read error closes the frame")
     result = run_job(Build(), network, appending, bits, open_frame, index=6, read_error=3)
     assert result.event == model.event_error(6, model.SRC_DESC_READ, resp=3)
-    assert not result.frame_state.open
+    assert not result.frame.open
 
 
 # Layer rejection
@@ -328,7 +328,7 @@ def test_rejection_restores_the_frame(rng):
     result, entry, reason = rejected(Build(), network, desc, gen.random_bits(rng, 32, 5, 5),
                                      before)
     assert (entry, reason) == (1, model.REJ_SRC_EQ_DST)
-    assert result.frame_state == before
+    assert result.frame == before
 
 
 # Bank contents after a job

@@ -154,3 +154,13 @@ class Testbench:
 
 def env_flag(name, default="0"):
     return os.environ.get(name, default) not in ("", "0")
+
+
+async def wait_read_error_beat(dut, limit=1_000_000):
+    """Wait for a read beat with an error response to be accepted by the block."""
+    for _ in range(limit):
+        await RisingEdge(dut.clk)
+        if (str(dut.m_axi_rvalid.value) == "1" and str(dut.m_axi_rready.value) == "1"
+                and int(dut.m_axi_rresp.value) != 0):
+            return
+    raise AssertionError("no error beat was accepted")

@@ -9,7 +9,7 @@ from sqbmodel import layout, packer
 
 from .env import CAND_BASE, FRAME_BASE, WT_BASE
 from .regs import CAND_BYTES
-from .ring import Candidate, EventEntry
+from .ring import Candidate, EventEntry, expect_event
 
 
 def runs(addresses):
@@ -155,6 +155,24 @@ class Runner:
         self.frame = job.result.frame
         await self.tb.jobs.post(desc)
         return job
+
+    async def submit_abnormal(self, desc, image=None):
+        """Post a job that the test will end early; the frame goes back to its start state."""
+        await self.prepare(desc, image)
+        index = self.tb.jobs.producer
+        job = Job(desc, image, self.expect(desc, image, index), index)
+        if desc.frame_start and not desc.fault():
+            self.frame = sqbmodel.FrameState(open=True, count=0, trunc=False, base=desc.cand_base)
+        await self.tb.jobs.post(desc)
+        return job
+
+    async def finish_abnormal(self, job, kind, timeout=2_000_000, **fields):
+        """Wait for the job's event and compare it with the expected abnormal end."""
+        (job.event,) = await self.tb.events.wait(1, timeout=timeout)
+        want = expect_event(1 << 31, kind, job.index, **fields)
+        assert job.event.raw & 0xBFFFFFFF == want, \
+            f"event {job.event} (0x{job.event.raw:08x}), expected {EventEntry(want)}"
+        return job.event
 
     async def finish(self, job, timeout=2_000_000, check_maps=True):
         """Wait for the job's event and check event, candidates and the final banks."""

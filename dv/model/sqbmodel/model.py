@@ -11,6 +11,7 @@ image       luma frame (height, width) uint8 for a CONV_PLANE8 first layer;
             for a CONV_BIN or SCORE first layer the preloaded map as bits
             (cin, height, width) or as {debug address: word}
 frame_state FrameState before the job (default: no frame open)
+cand_thresh CAND_THRESH, as a signed value or the raw 16-bit register
 index       the job's ring index, copied into the event
 read_error  AXI response of a failed descriptor read, or None
 
@@ -460,6 +461,7 @@ def run_job(build, network, desc, image=None, frame_state=None, *, cand_thresh=0
             read_error=None):
     programmed = program(network, build) if isinstance(network, Network) else network
     frame = frame_state or FrameState()
+    cand_thresh = ((cand_thresh & 0xFFFF) ^ 0x8000) - 0x8000
 
     # Descriptor read error and descriptor checks
     if read_error is not None:

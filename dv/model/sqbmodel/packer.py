@@ -74,8 +74,9 @@ INT16_MIN = -(1 << 15)
 INT16_MAX = (1 << 15) - 1
 
 # A folded boundary this close to an integer is taken as that integer, so
-# sums on it are listed as ties rather than trusted to float rounding.
-SNAP = 1e-4
+# sums on it are listed as ties. Float32 batch norm can round either way that
+# close to the boundary at sums of a few thousand.
+SNAP = 2e-3
 
 
 @dataclasses.dataclass(frozen=True)
@@ -342,7 +343,7 @@ def fold(batchnorm):
             continue
         boundary = mean[c] - beta[c] * sigma[c] / gamma[c]
         nearest = round(boundary)
-        if abs(boundary - nearest) <= SNAP * max(1.0, abs(boundary)):
+        if abs(boundary - nearest) <= SNAP:
             boundary = float(nearest)
         if gamma[c] > 0:
             thresholds[c] = math.ceil(boundary)

@@ -94,6 +94,12 @@ def test_candidate_cap_and_truncation(rng):
     desc = Descriptor(width=width, height=height, scale=2, cand_base=0x10000)
     result = run_job(Build(), network, desc, bits, cand_thresh=0)
 
+    print("the raw register value of -1 gives the same records")
+    raw = run_job(Build(), network, desc, bits, cand_thresh=0xFFFF)
+    assert [c.data() for c in raw.candidates] == [c.data() for c in
+                                                  run_job(Build(), network, desc, bits,
+                                                          cand_thresh=-1).candidates]
+
     print("1,200 cells above the threshold, 1,024 written")
     assert len(result.candidates) == 1024
     last = result.candidates[-1]

@@ -148,6 +148,17 @@ def test_fold_signs_and_ties():
     assert flips.tolist() == [0, 1, 0, 1, 0, 0]
 
 
+def test_fold_snaps_near_integer_boundaries():
+    print("boundaries within rounding of an integer")
+    bn = BatchNorm(gamma=np.array([1.0, 1.0, -1.0], np.float32),
+                   beta=np.array([-0.001, -0.01, 0.001], np.float32),
+                   mean=np.array([5.0, 5.0, 5.0], np.float32),
+                   var=np.ones(3, np.float32), eps=0.0)
+    values, flips = packer.fold(bn)
+    assert values.tolist() == [5, 6, 5]
+    assert flips.tolist() == [0, 0, 1]
+
+
 def test_threshold_entries():
     print("threshold window values")
     layers = [Layer(CONV_BIN, k=1, cin=32, cout=32, thr=2040),

@@ -4,6 +4,11 @@ DEFAULT = ["rtl/sqb_default.f", "rtl/macro_models.f"]
 
 SUITE = [
     {
+        "name": "model",
+        "kind": "pytest",
+        "tests": "dv/tests/model",
+    },
+    {
         "name": "fifo",
         "tests": "dv/tests/unit/common/test_fifo.py",
         "top": "sqb_fifo",

@@ -78,7 +78,6 @@ module sqb_spad
   logic [SUB_BANKS-1:0][WORD_BITS-1:0] dst_wdata;
 
   // Debug port
-  logic dbg_busy;
   logic dbg_valid;
   logic dbg_bank;
   logic [2:0] dbg_sub_bank;
@@ -247,7 +246,6 @@ module sqb_spad
       .wdata       (dbg.wdata),
       .rvalid      (dbg.rvalid),
       .rdata       (dbg.rdata),
-      .busy        (dbg_busy),
       .ram_valid   (dbg_valid),
       .ram_bank    (dbg_bank),
       .ram_sub_bank(dbg_sub_bank),
@@ -344,7 +342,7 @@ module sqb_spad
       layer.spad_idle <= 1'b1;
     end else begin
       layer.spad_idle <= !(issue.valid || bin_busy || bin_valid || plane_busy || plane_valid
-          || fetch_busy || fill_busy || !dst.idle || dst.valid || dbg_busy);
+          || fetch_busy || fill_busy || !dst.idle || dst.valid);
     end
   end
 endmodule

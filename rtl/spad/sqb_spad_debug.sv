@@ -11,7 +11,6 @@ module sqb_spad_debug
     input logic [WORD_BITS-1:0] wdata,
     output logic rvalid,
     output logic [WORD_BITS-1:0] rdata,
-    output logic busy,
     output logic ram_valid,
     output logic ram_bank,
     output logic [2:0] ram_sub_bank,
@@ -59,5 +58,4 @@ module sqb_spad_debug
     end
   end
 
-  assign busy = ram_valid || read_wait || rvalid;
 endmodule

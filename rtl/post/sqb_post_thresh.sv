@@ -51,6 +51,7 @@ module sqb_post_thresh
   logic a_drop;
   logic [LANES-1:0] a_bits;
   logic [SCORE_LANES-1:0][SCORE_W-1:0] a_scores;
+  logic signed [LANES-1:0][ACC_W-1:0] lane_sum;
   logic [LANES-1:0] bits_next;
   logic [SCORE_LANES-1:0][SCORE_W-1:0] scores_next;
 
@@ -105,18 +106,20 @@ module sqb_post_thresh
     end
   end
 
+  assign lane_sum = sum.sum;
+
   // Compare against thresholds or add the bias
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       logic signed [ACC_W-1:0] value;
       logic signed [ACC_W-1:0] level;
-      value = $signed(sum.sum[l]);
+      value = $signed(lane_sum[l]);
       level = $signed(slots[sum.tag.slot][l].level);
       bits_next[l] = slots[sum.tag.slot][l].flip ? (value <= level) : (value >= level);
     end
     for (int l = 0; l < SCORE_LANES; l++) begin
       logic signed [SUM_W-1:0] biased;
-      biased = SUM_W'($signed(sum.sum[l])) + SUM_W'($signed(slots[sum.tag.slot][l].level));
+      biased = SUM_W'($signed(lane_sum[l])) + SUM_W'($signed(slots[sum.tag.slot][l].level));
       if (9'(l) >= cout) begin
         scores_next[l] = '0;
       end else if (biased > SUM_W'(32767)) begin

@@ -111,6 +111,12 @@ class Testbench:
 
     async def _watch(self, cycles):
         await ClockCycles(self.dut.clk, cycles)
+        reads = self.dram.reads[-4:]
+        writes = self.dram.writes[-4:]
+        self.log.error("watchdog: %d reads, last %s", len(self.dram.reads),
+                       [(hex(b.address), b.beats, b.cycle) for b in reads])
+        self.log.error("watchdog: %d writes, last %s", len(self.dram.writes),
+                       [(hex(b.address), b.beats, b.cycle) for b in writes])
         raise WatchdogExpired(f"watchdog expired after {cycles} cycles")
 
     # Bring-up

@@ -222,6 +222,9 @@ class EventQueue:
                     raise AssertionError(f"only {len(entries)} of {count} events within {timeout} cycles")
                 await self.tb.cycles(16)
                 waited += 16
+                if waited % 20000 == 0:
+                    self.tb.log.info("waiting for an event: cycle %d, %d reads and %d writes so far",
+                                     self.tb.cycle, len(self.tb.dram.reads), len(self.tb.dram.writes))
                 continue
             entries.append(entry)
         return entries

@@ -20,7 +20,7 @@ from sqbtb.env import wait_read_error_beat  # noqa: E402
 from sqbtb.network import Runner, check_map, run_jobs  # noqa: E402
 
 
-async def setup(dut, seed, watchdog=3_000_000, **options):
+async def setup(dut, seed, watchdog=150_000, **options):
     tb = Testbench(dut, seed=seed)
     await tb.start(watchdog=watchdog, **options)
     return tb, Runner(tb, model_build(), cand_thresh=options.get("cand_thresh", 0))

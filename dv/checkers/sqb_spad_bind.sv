@@ -1,6 +1,8 @@
 // Scratchpad checker binding
 
-bind sqb_spad sqb_spad_chk u_spad_chk (
+bind sqb_spad sqb_spad_chk #(
+    .FILL_BEATS(FILL_BEATS)
+) u_spad_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .flush             (layer.flush),

@@ -3,7 +3,7 @@
 module sqb_spad_chk
   import sqb_pkg::*;
 #(
-    parameter  int unsigned FILL_BEATS  = 32,
+    parameter  int unsigned FILL_BEATS  = 64,
     localparam int unsigned FETCH_WORDS = (2 * (SEGS - 1) + 11) / 4
 ) (
     input logic clk,
@@ -21,7 +21,7 @@ module sqb_spad_chk
     input logic [1:0] windows_ready,
     input logic rsp_valid,
     input logic fill_room,
-    input logic [5:0] fill_credits,
+    input logic [6:0] fill_credits,
     input logic src_bank,
     input logic dst_bank,
     input logic [SUB_BANKS-1:0] gather_enable,
@@ -73,7 +73,7 @@ module sqb_spad_chk
   assert property (@(posedge clk) disable iff (!rst_n || flush) rsp_valid |-> fill_room);
 
   a_fill_credits :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_credits <= 6'(FILL_BEATS));
+  assert property (@(posedge clk) disable iff (!rst_n) fill_credits <= 7'(FILL_BEATS));
 
   // Check the destination never meets a gather read
   a_dst_alone :

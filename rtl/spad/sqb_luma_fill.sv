@@ -3,7 +3,7 @@
 module sqb_luma_fill
   import sqb_pkg::*;
 #(
-    parameter int unsigned FILL_BEATS = 32,
+    parameter int unsigned FILL_BEATS = 64,
     localparam int unsigned CREDIT_W = $clog2(FILL_BEATS + 1),
     localparam int unsigned SEQ_W = 16,
     localparam int unsigned QUAD_WORDS = 4

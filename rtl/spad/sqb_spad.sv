@@ -20,6 +20,7 @@ module sqb_spad
   localparam int unsigned SEQ_W = 16;
   localparam int unsigned QUAD_WORDS = 4;
   localparam int unsigned BANKS = 2;
+  localparam int unsigned FILL_BEATS = 64;
 
   layer_t cfg;
   logic flush;
@@ -194,7 +195,9 @@ module sqb_spad
       .out_ones      (plane_ones)
   );
 
-  sqb_luma_fill u_luma_fill (
+  sqb_luma_fill #(
+      .FILL_BEATS(FILL_BEATS)
+  ) u_luma_fill (
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (flush),

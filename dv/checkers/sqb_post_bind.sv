@@ -21,5 +21,8 @@ bind sqb_post sqb_post_chk u_post_chk (
     .dst_enable    (dst.enable),
     .dst_line      (dst.line),
     .dst_mask      (dst.mask),
-    .cand_count    (layer.cand_count)
+    .cand_count    (layer.cand_count),
+    .cand_req_valid(cand_wr.req_valid),
+    .cand_req_ready(cand_wr.req_ready),
+    .cand_req_addr (cand_wr.req_addr)
 );

@@ -23,7 +23,10 @@ module sqb_post_chk
     input logic [SUB_BANKS-1:0] dst_enable,
     input logic [SUB_BANKS-1:0][LINE_W-1:0] dst_line,
     input logic [SUB_BANKS-1:0][WORD_BITS-1:0] dst_mask,
-    input logic [10:0] cand_count
+    input logic [10:0] cand_count,
+    input logic cand_req_valid,
+    input logic cand_req_ready,
+    input logic [AXI_AW-1:0] cand_req_addr
 );
   localparam logic [WORD_BITS-1:0] LANE_MASK = WORD_BITS'({LANES{1'b1}});
 
@@ -43,6 +46,13 @@ module sqb_post_chk
       dst_enable
   ) && $stable(
       dst_line
+  ));
+
+  // Check a candidate write holds its address until taken
+  a_cand_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      cand_req_valid && !cand_req_ready |=> cand_req_valid && $stable(
+      cand_req_addr
   ));
 
   // Check the frame count stays under the cap

@@ -538,3 +538,36 @@ async def test_destination(dut):
     for (b, line, sub_bank), value in zip(places, values):
         assert value == image[(line, sub_bank)], f"line {line} sub-bank {sub_bank}: {value:#x}, expected {image[(line, sub_bank)]:#x}"
     dut._log.info("destination contents match after read back")
+
+
+@cocotb.test()
+async def test_flush_mid_layer(dut):
+    """A flush in the middle of a plane layer leaves the unit idle, and the next layer runs clean."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(41)
+    width, height = 27, 30
+    frame_base = 0x20000
+    memory = {frame_base + y * 64 + x: rng.getrandbits(8) for y in range(height) for x in range(width)}
+    luma = LumaMemory(memory, rng, latency=(5, 60))
+    issuer = PlaneIssuer(width, height, 5, 2, 2, rng)
+    bench.agents = [luma]
+    await start_layer(bench, layer_fields(MODE_PLANE, 5, 2, 32, width, height, 0, 0, groups=2),
+                      dict(job_frame_base=frame_base, job_line_stride=64))
+    bench.agents.append(issuer)
+    for _ in range(300):
+        await bench.step()
+    dut._log.info(f"flushing after {issuer.index} plane issues")
+    bench.agents = []
+    await bench.step(dict(flush=1, issue_valid=0, luma_rsp_valid=0))
+    waited = 0
+    while not bench.get("spad_idle"):
+        await bench.step()
+        waited += 1
+        assert waited < 50, "spad_idle stayed low during flush"
+    await bench.step(dict(flush=0))
+    dut._log.info(f"idle {waited} cycles into the flush")
+    await run_plane_case(bench, rng, 19, 9, 3, 1, 5)
+    dut._log.info("plane layer after the flush: ok")
+    await run_binary_case(bench, rng, 64, 3, 1, 5, 4)
+    dut._log.info("binary layer after the flush: ok")

@@ -14,4 +14,20 @@ SUITE = [
         "top": "sqb_fifo",
         "filelists": ["rtl/common.f"],
     },
+    {
+        "name": "array",
+        "tests": "dv/tests/unit/array/test_array.py",
+        "top": "sqb_array_tb",
+        "filelists": ["rtl/common.f", "rtl/array/array.f"],
+        "sources": ["dv/checkers/sqb_array_chk.sv", "dv/checkers/sqb_array_bind.sv",
+                    "dv/tests/unit/array/sqb_array_tb.sv"],
+    },
+    {
+        "name": "post",
+        "tests": "dv/tests/unit/post/test_post.py",
+        "top": "sqb_post_tb",
+        "filelists": ["rtl/common.f", "rtl/macro_models.f", "rtl/post/post.f"],
+        "sources": ["dv/checkers/sqb_post_chk.sv", "dv/checkers/sqb_post_bind.sv",
+                    "dv/tests/unit/post/sqb_post_tb.sv"],
+    },
 ]

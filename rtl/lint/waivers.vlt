@@ -5,3 +5,6 @@ lint_off -rule UNUSEDPARAM -file "*/rtl/common/sqb_pkg.sv"
 
 // Interfaces carry every signal of a boundary; a unit reads only the ones it needs
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/common/sqb_*_if.sv"
+
+// Layout helpers take whole records and address words and use only some of their bits
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/common/sqb_pkg.sv"

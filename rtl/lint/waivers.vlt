@@ -1,10 +1,16 @@
 `verilator_config
 
 // The package holds the constants of every build; each build uses a subset
-lint_off -rule UNUSEDPARAM -file "*/rtl/common/sqb_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/common/sqb_pkg.sv"
 
 // Interfaces carry every signal of a boundary; a unit reads only the ones it needs
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/common/sqb_*_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/sqb_*_if.sv"
 
 // Layout helpers take whole records and address words and use only some of their bits
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/common/sqb_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/sqb_pkg.sv"
+
+// The abort request keeps the name of its register field; no C++ code refers to it
+lint_off -rule SYMRSVDWORD -file "*rtl/common/sqb_ctrl_if.sv" -match "*abort*"
+
+// A macro can be wider than the array it holds; its spare columns are never read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/sqb_ram_1p.sv" -match "*macro_out*"

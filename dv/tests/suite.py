@@ -30,4 +30,12 @@ SUITE = [
         "sources": ["dv/checkers/sqb_post_chk.sv", "dv/checkers/sqb_post_bind.sv",
                     "dv/tests/unit/post/sqb_post_tb.sv"],
     },
+    {
+        "name": "spad",
+        "tests": "dv/tests/unit/spad/test_spad.py",
+        "top": "sqb_spad_tb",
+        "filelists": ["rtl/common.f", "rtl/macro_models.f", "rtl/spad/spad.f"],
+        "sources": ["dv/checkers/sqb_spad_chk.sv", "dv/checkers/sqb_spad_bind.sv",
+                    "dv/tests/unit/spad/sqb_spad_tb.sv"],
+    },
 ]

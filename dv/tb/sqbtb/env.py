@@ -52,11 +52,11 @@ class Testbench:
         dut.rst_n.value = 0
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
         cocotb.start_soon(self._count())
+        for name in ("cocotb.sqb_top.s_axil", "cocotb.sqb_top.m_axi"):
+            logging.getLogger(name).setLevel(logging.WARNING)
         self.dram = Dram(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
                          read_latency=read_latency, r_stall=r_stall, b_stall=b_stall, seed=seed)
         self.regs = Registers(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n) if axil else None
-        for name in ("cocotb.sqb_top.s_axil", "cocotb.sqb_top.m_axi"):
-            logging.getLogger(name).setLevel(logging.WARNING)
         self.jobs = JobRing(self, JOB_BASE, 16)
         self.events = EventQueue(self, EVQ_BASE, 64)
 

@@ -74,7 +74,7 @@ def read_results(results_file):
 
 def environment(args, test_dir):
     env = dict(os.environ)
-    paths = [str(test_dir), str(ROOT / "dv"), str(ROOT / "dv" / "model")]
+    paths = [str(test_dir), str(ROOT / "dv"), str(ROOT / "dv" / "model"), str(ROOT / "dv" / "tb")]
     if env.get("PYTHONPATH"):
         paths.append(env["PYTHONPATH"])
     env["PYTHONPATH"] = os.pathsep.join(paths)

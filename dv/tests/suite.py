@@ -2,6 +2,10 @@
 
 DEFAULT = ["rtl/sqb_default.f", "rtl/macro_models.f"]
 
+CHECKERS = [f"dv/checkers/sqb_{unit}_{kind}.sv"
+            for unit in ("host", "seq", "dma", "wbuf", "spad", "array", "post")
+            for kind in ("chk", "bind")]
+
 SUITE = [
     {
         "name": "model",
@@ -38,4 +42,51 @@ SUITE = [
         "sources": ["dv/checkers/sqb_spad_chk.sv", "dv/checkers/sqb_spad_bind.sv",
                     "dv/tests/unit/spad/sqb_spad_tb.sv"],
     },
+    {
+        "name": "top_host",
+        "tests": "dv/tests/top/test_host.py",
+        "top": "sqb_top",
+        "filelists": DEFAULT,
+        "sources": CHECKERS,
+    },
+    {
+        "name": "top_compute",
+        "tests": "dv/tests/top/test_compute.py",
+        "top": "sqb_top",
+        "filelists": DEFAULT,
+        "sources": CHECKERS,
+    },
+    {
+        "name": "top_corners",
+        "tests": "dv/tests/top/test_corners.py",
+        "top": "sqb_top",
+        "filelists": DEFAULT,
+        "sources": CHECKERS,
+    },
+    {
+        "name": "top_perf",
+        "tests": "dv/tests/top/test_perf.py",
+        "top": "sqb_top",
+        "filelists": DEFAULT,
+        "sources": CHECKERS,
+    },
+    {
+        "name": "top_long",
+        "tests": "dv/tests/top/test_perf.py",
+        "top": "sqb_top",
+        "filelists": DEFAULT,
+        "sources": CHECKERS,
+        "env": ["SQB_LONG=1", "COCOTB_TEST_FILTER=mac_efficiency_3x3_256|bank_fit_passes_with_next_kernel_1"],
+        "tier": "long",
+    },
+] + [
+    {
+        "name": f"top_builds_{build}",
+        "tests": "dv/tests/top/test_builds.py",
+        "top": "sqb_top",
+        "filelists": [f"rtl/sqb_{build}.f", "rtl/macro_models.f"],
+        "sources": CHECKERS,
+        "env": [f"SQB_BUILD={build}"],
+    }
+    for build in ("lanes8", "lanes32", "vec128", "spadq")
 ]

@@ -15,19 +15,31 @@ module sqb_fifo #(
     output logic [WIDTH-1:0] out_data,
     output logic [COUNT_W-1:0] count
 );
-  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  // The head entry has its own register, so out_data comes straight from a flop and the
+  // body holds the other DEPTH - 1 entries
+  localparam int unsigned BODY_DEPTH = (DEPTH > 1) ? DEPTH - 1 : 1;
+  localparam int unsigned PTR_W = (BODY_DEPTH > 1) ? $clog2(BODY_DEPTH) : 1;
 
-  logic [WIDTH-1:0] storage[DEPTH];
+  logic [WIDTH-1:0] storage[BODY_DEPTH];
+  logic [WIDTH-1:0] head_data;
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] read_ptr;
   logic push;
   logic pop;
+  logic take_body;
+  logic bypass;
+  logic body_push;
 
   assign in_ready = (count != COUNT_W'(DEPTH));
   assign out_valid = (count != '0);
-  assign out_data = storage[read_ptr];
+  assign out_data = head_data;
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
+
+  // Refill the head from the body, or straight from the input when the body is empty
+  assign take_body = pop && (count > COUNT_W'(1));
+  assign bypass = push && ((count == '0) || (pop && (count == COUNT_W'(1))));
+  assign body_push = push && !bypass;
 
   // Advance pointers
   always_ff @(posedge clk) begin
@@ -36,20 +48,30 @@ module sqb_fifo #(
       read_ptr <= '0;
       count <= '0;
     end else begin
-      if (push) begin
-        write_ptr <= (write_ptr == PTR_W'(DEPTH - 1)) ? '0 : write_ptr + 1'b1;
+      if (body_push) begin
+        write_ptr <= (write_ptr == PTR_W'(BODY_DEPTH - 1)) ? '0 : write_ptr + 1'b1;
       end
-      if (pop) begin
-        read_ptr <= (read_ptr == PTR_W'(DEPTH - 1)) ? '0 : read_ptr + 1'b1;
+      if (take_body) begin
+        read_ptr <= (read_ptr == PTR_W'(BODY_DEPTH - 1)) ? '0 : read_ptr + 1'b1;
       end
       count <= count + COUNT_W'(push) - COUNT_W'(pop);
     end
   end
 
-  // Store data
+  // Write every accepted entry. The slot at write_ptr is free whenever in_ready is high,
+  // so the late bypass term stays off the wide write enable.
   always_ff @(posedge clk) begin
     if (push) begin
       storage[write_ptr] <= in_data;
+    end
+  end
+
+  // Load the head
+  always_ff @(posedge clk) begin
+    if (take_body) begin
+      head_data <= storage[read_ptr];
+    end else if (bypass) begin
+      head_data <= in_data;
     end
   end
 endmodule

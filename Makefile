@@ -40,11 +40,12 @@ elab:
 	$(PYTHON) dv/flist.py rtl/sqb_default.f > build/elab/design.f
 	$(ELAB_CMD)
 
-# Synthesize and time the default build
+# Synthesize the default build and time it at the slow corner
 synth:
 	@mkdir -p build/synth
 	$(PYTHON) dv/flist.py rtl/sqb_default.f > build/synth/design.f
 	$(SYNTH_CMD)
+	sta -no_splash -exit syn/timing.tcl
 
 clean:
 	rm -rf build

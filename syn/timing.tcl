@@ -1,0 +1,34 @@
+# Slow-corner timing of the synthesized netlist
+
+set root [file normalize [file join [file dirname [info script]] ..]]
+set out_dir [file join $root build synth]
+set lib_dir [file join $::env(FLOW_HOME) platforms asap7 lib NLDM]
+set units {u_host u_seq u_dma u_wbuf u_spad u_array u_post}
+
+# Read the slow-corner cells, the macros and the netlist
+puts "timing: reading the netlist"
+foreach pattern {AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz
+    INVBUF_RVT_SS_nldm_220122.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib} {
+  read_liberty [file join $lib_dir asap7sc7p5t_$pattern]
+}
+read_liberty [file join $lib_dir fakeram7_2048x39.lib]
+read_liberty [file join $lib_dir fakeram7_64x256.lib]
+read_verilog [file join $out_dir sqb_top.v]
+link_design sqb_top
+read_sdc [file join $root syn sqb_top.sdc]
+
+# Report setup and hold without wire loads, whole and by unit
+report_checks -path_delay max -group_path_count 20 -format end > [file join $out_dir setup_nowire.rpt]
+report_checks -path_delay min -group_path_count 20 > [file join $out_dir hold.rpt]
+report_checks -path_delay min -group_path_count 200 -format end > [file join $out_dir hold_endpoints.rpt]
+puts "timing: worst setup slack without wires [format %.1f [worst_slack -max]] ps"
+puts "timing: worst hold slack [format %.1f [worst_slack -min]] ps,\
+  total negative hold slack [format %.1f [total_negative_slack -min]] ps"
+foreach unit $units {
+  set ends [get_pins -quiet -hierarchical ${unit}.*/D]
+  set worst_path [find_timing_paths -path_delay min -to $ends -group_path_count 1]
+  if {[llength $worst_path] == 0} { continue }
+  set path [lindex $worst_path 0]
+  puts "timing: $unit worst hold slack [format %.1f [get_property $path slack]] ps\
+    at [get_full_name [get_property $path endpoint]]"
+}

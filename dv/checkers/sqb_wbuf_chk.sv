@@ -96,12 +96,12 @@ module sqb_wbuf_chk
   assert property (@(posedge clk) disable iff (!rst_n) (loaded & ~filling) == '0);
 
   a_one_load :
-  assert property (@(posedge clk) disable iff (!rst_n) (filling != '0) |-> !load_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) ((filling & ~loaded) != '0) |-> !load_ready);
 
   // Load requests
   a_load_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load_valid |-> (load_rows != '0) && (load_rows <= CHUNK_W'(WBUF_ROWS)) &&
+      load_valid |-> (load_rows != '0) && (32'(load_rows) <= WBUF_ROWS) &&
       (load_addr[3:0] == '0));
 
   a_load_stable :

@@ -82,11 +82,11 @@ module sqb_wbuf
     end else if (layer.flush) begin
       loading <= 1'b0;
       request_pending <= 1'b0;
+    end else if (load_take) begin
+      loading <= 1'b1;
+      request_pending <= 1'b1;
     end else begin
-      if (load_take) begin
-        loading <= 1'b1;
-        request_pending <= 1'b1;
-      end else if (write_valid && write_last) begin
+      if (write_valid && write_last) begin
         loading <= 1'b0;
       end
       if (wt_rd.req_ready) begin

@@ -77,6 +77,7 @@ module sqb_dma_rd
   logic [CLIENTS-1:0] split_valid;
   logic [CLIENTS-1:0][BEAT_ADDR_W-1:0] split_addr;
   logic [CLIENTS-1:0][REQ_BEATS_W-1:0] split_left;
+  logic [CLIENTS-1:0][PAGE_W:0] split_page;
   logic [CLIENTS-1:0][BURST_W-1:0] split_burst;
   logic [CLIENTS-1:0] split_final;
   logic [CLIENTS-1:0] eligible;
@@ -167,19 +168,28 @@ module sqb_dma_rd
 
   // Burst split per client
   for (genvar c = 0; c < CLIENTS; c++) begin : g_split
-    logic [PAGE_W:0] page_left;
-    logic [BURST_W-1:0] page_cap;
     logic take;
+    logic [PAGE_W:0] first_page;
+    logic [BURST_W-1:0] first_cap;
+    logic [REQ_BEATS_W-1:0] next_left;
+    logic [PAGE_W:0] next_page;
+    logic [BURST_W-1:0] next_cap;
 
-    assign page_left = (PAGE_W + 1)'(PAGE_BEATS) - {1'b0, split_addr[c][PAGE_W-1:0]};
-    assign page_cap = (page_left < (PAGE_W + 1)'(MAX_BURST)) ? BURST_W'(page_left) :
-        BURST_W'(MAX_BURST);
-    assign split_burst[c] = (split_left[c] < REQ_BEATS_W'(page_cap)) ? BURST_W'(split_left[c]) :
-        page_cap;
-    assign split_final[c] = (split_left[c] == REQ_BEATS_W'(split_burst[c]));
     assign eligible[c] = split_valid[c] && !(JOB_CLIENTS[c] && flush);
     assign req_ready[c] = running && !quiesce && !split_valid[c] && !(JOB_CLIENTS[c] && flush);
     assign take = req_valid[c] && req_ready[c];
+
+    // Size the first burst from the request
+    assign first_page = (PAGE_W + 1)'(PAGE_BEATS) - {1'b0, req_addr[c][BEAT_SHIFT+:PAGE_W]};
+    assign first_cap = (first_page < (PAGE_W + 1)'(MAX_BURST)) ? BURST_W'(first_page) :
+        BURST_W'(MAX_BURST);
+
+    // Size the next burst from the one being granted, so the address add stays alone
+    assign next_left = split_left[c] - REQ_BEATS_W'(split_burst[c]);
+    assign next_page = (split_page[c] == (PAGE_W + 1)'(split_burst[c])) ? (PAGE_W + 1)'(PAGE_BEATS) :
+        split_page[c] - (PAGE_W + 1)'(split_burst[c]);
+    assign next_cap = (next_page < (PAGE_W + 1)'(MAX_BURST)) ? BURST_W'(next_page) :
+        BURST_W'(MAX_BURST);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -197,9 +207,16 @@ module sqb_dma_rd
       if (take) begin
         split_addr[c] <= req_addr[c][AXI_AW-1:BEAT_SHIFT];
         split_left[c] <= req_beats[c];
+        split_page[c] <= first_page;
+        split_burst[c] <= (req_beats[c] < REQ_BEATS_W'(first_cap)) ? BURST_W'(req_beats[c]) :
+            first_cap;
+        split_final[c] <= (req_beats[c] <= REQ_BEATS_W'(first_cap));
       end else if (grant[c]) begin
-        split_addr[c] <= split_addr[c] + BEAT_ADDR_W'(split_burst[c]);
-        split_left[c] <= split_left[c] - REQ_BEATS_W'(split_burst[c]);
+        split_addr[c]  <= split_addr[c] + BEAT_ADDR_W'(split_burst[c]);
+        split_left[c]  <= next_left;
+        split_page[c]  <= next_page;
+        split_burst[c] <= (next_left < REQ_BEATS_W'(next_cap)) ? BURST_W'(next_left) : next_cap;
+        split_final[c] <= (next_left <= REQ_BEATS_W'(next_cap));
       end
     end
   end

@@ -304,7 +304,7 @@ module sqb_seq_ctrl
   end
 
   // Read entries two ahead of the decode
-  assign want_decode = !decode_busy && !next_valid && entry_head_valid &&
+  assign want_decode = !decode_busy && !decode_done && !next_valid && entry_head_valid &&
       (entry_follow_valid || entry_head[OPC_LAST_BIT]) &&
       ((state == JOB_NEXT && decode_first_pending) ||
        ((state == JOB_NEXT || state == JOB_RUN || state == JOB_DRAIN) &&

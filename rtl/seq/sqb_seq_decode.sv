@@ -51,6 +51,11 @@ module sqb_seq_decode
   logic [PITCH_W-1:0] prev_pitch_q;
   logic [31:0] wt_base_q;
 
+  // Input words per pixel, none for the luma plane
+  logic [3:0] cin_words;
+
+  assign cin_words = (ent.opcode == OP_CONV_PLANE8) ? 4'd0 : ent.cin[8:5];
+
   // Step 1 results
   mode_e mode;
   logic is_plane;
@@ -184,15 +189,15 @@ module sqb_seq_decode
       bad_no_last <= (index_q == LAST_ENTRY) && !ent.last;
 
       // Channel words, groups and window size
-      gin <= (ent.opcode == OP_CONV_PLANE8) ? 4'd0 : ent.cin[8:5];
+      gin <= cin_words;
       gout <= (ent.opcode == OP_SCORE) ? 4'((ent.cout + 9'd1) >> 1) : ent.cout[8:5];
       groups <= GRP_W'((ent.cout + 9'(LANES - 1)) >> LANE_SHIFT);
       unique case (ent.k)
-        3'd3: window <= WIDE_WINDOW_W'({ent.cin[8:5], 3'd0}) + WIDE_WINDOW_W'(ent.cin[8:5]);
+        3'd3: window <= WIDE_WINDOW_W'({cin_words, 3'd0}) + WIDE_WINDOW_W'(cin_words);
         3'd5:
-        window <= WIDE_WINDOW_W'({ent.cin[8:5], 4'd0}) + WIDE_WINDOW_W'({ent.cin[8:5], 3'd0}) +
-            WIDE_WINDOW_W'(ent.cin[8:5]);
-        default: window <= WIDE_WINDOW_W'(ent.cin[8:5]);
+        window <= WIDE_WINDOW_W'({cin_words, 4'd0}) + WIDE_WINDOW_W'({cin_words, 3'd0}) +
+            WIDE_WINDOW_W'(cin_words);
+        default: window <= WIDE_WINDOW_W'(cin_words);
       endcase
 
       // Output size before pooling

@@ -1,0 +1,32 @@
+// Sequencer checker binding
+
+bind sqb_seq sqb_seq_chk u_seq_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .job_valid  (job.job_valid),
+    .job_ready  (job.job_ready),
+    .evt_valid  (job.evt_valid),
+    .evt_ready  (job.evt_ready),
+    .evt_data   (job.evt_data),
+    .job_start  (layer.job_start),
+    .layer_start(layer.layer_start),
+    .flush      (layer.flush),
+    .busy       (ctrl.busy),
+    .issue_valid(issue.valid),
+    .issue_cmd  (issue.cmd),
+    .cfg_mode   (layer.cfg.mode),
+    .cfg_src    (layer.cfg.src),
+    .cfg_dst    (layer.cfg.dst),
+    .bank_busy  (bank_busy),
+    .slot_free  (slot_free),
+    .credits    (credits),
+    .wload_valid(wload.valid),
+    .wload_ready(wload.ready),
+    .wload_slot (wload.slot),
+    .wload_addr (wload.addr),
+    .wload_rows (wload.rows),
+    .tload_valid(tload.valid),
+    .tload_ready(tload.ready),
+    .tload_slot (tload.slot),
+    .tload_thr  (tload.thr)
+);

@@ -1,0 +1,586 @@
+"""Sequencer unit tests: issue stream, checks, teardown, halt and gap"""
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+import seq_model as model
+from seq_model import OP_BIN, OP_PLANE, OP_SCORE, entry
+
+CFG_FIELDS = ["mode", "index", "k", "s", "pool", "cin", "cout", "gin", "gout", "groups",
+              "chunks", "src", "dst", "in_w", "in_h", "in_pitch", "conv_w", "conv_h", "out_w",
+              "out_h", "out_pitch", "ring_pitch", "wt_addr", "thr", "last"]
+WT_BASE = 0x4000_0000
+
+
+class Bench:
+    """Drives the testbench ports and records what the sequencer does, cycle by cycle."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.issues = []
+        self.layers = []
+        self.events = []
+        self.wloads = []
+        self.tloads = []
+        self.gaps = []
+        self.layer_ends = []
+        self.flush_cycles = 0
+        self.restores = 0
+        self.closes = 0
+        self.job_starts = 0
+        self.stalls = [0, 0, 0, 0]
+        self.luma_violations = []
+        self.table = {}
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        defaults = dict(
+            rst_n=0, opc_we=0, opc_waddr=0, opc_wdata=0, job_valid=0, job_index=0,
+            job_read_err=0, job_resp=0, job_fault=0, job_width=8, job_height=8,
+            job_table_start=0, job_frame_start=1, job_scale=0, job_cand_base=0, evt_ready=1,
+            evt_space=1, enable=1, abort=0, quiesce=0, wt_base=WT_BASE, frame_open=0,
+            spad_delay=2, luma_rows=0xFFFF, credit_delay=6, credit_hold=0, load_delay=4,
+            thr_delay=3, post_hold=0, cand_count=0, cand_trunc=0, err_valid=0, err_client=0,
+            err_resp=0)
+        for name, value in defaults.items():
+            getattr(dut, name).value = value
+        await ClockCycles(dut.clk, 4)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.monitor())
+        await ClockCycles(dut.clk, 2)
+
+    async def write_table(self, base, entries):
+        dut = self.dut
+        for offset, fields in enumerate(entries):
+            index = (base + offset) % 64
+            self.table[index] = fields
+            dut.opc_we.value = 1
+            dut.opc_waddr.value = index
+            dut.opc_wdata.value = model.pack(fields)
+            await RisingEdge(dut.clk)
+        dut.opc_we.value = 0
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.cycle += 1
+            if int(dut.issue_valid.value):
+                command = tuple(int(getattr(dut, "issue_" + name).value) for name in (
+                    "group", "slot", "ox", "oy", "chunk", "first", "last", "group_last",
+                    "layer_last"))
+                self.issues.append((self.cycle, command, int(dut.luma_rows.value)))
+            if int(dut.layer_start.value):
+                cfg = {name: int(getattr(dut, "cfg_" + name).value) for name in CFG_FIELDS}
+                self.layers.append((self.cycle, cfg))
+            if int(dut.evt_valid.value) and int(dut.evt_ready.value):
+                self.events.append((self.cycle, int(dut.evt_data.value)))
+            if int(dut.wload_valid.value) and int(dut.wload_ready.value):
+                self.wloads.append((self.cycle, int(dut.wload_slot.value),
+                                    int(dut.wload_addr.value), int(dut.wload_rows.value)))
+            if int(dut.tload_valid.value) and int(dut.tload_ready.value):
+                self.tloads.append((self.cycle, int(dut.tload_slot.value),
+                                    int(dut.tload_thr.value)))
+            if int(dut.perf_gap_valid.value):
+                self.gaps.append(int(dut.perf_gap.value))
+            if int(dut.perf_layer_end.value):
+                self.layer_ends.append((int(dut.perf_layer_index.value),
+                                        int(dut.perf_layer_cycles.value)))
+            self.flush_cycles += int(dut.flush.value)
+            self.restores += int(dut.cand_restore.value)
+            self.closes += int(dut.frame_close.value)
+            self.job_starts += int(dut.job_start.value)
+            stall = int(dut.perf_stall.value)
+            for cause in range(4):
+                self.stalls[cause] += (stall >> cause) & 1
+
+    async def post_job(self, index=0, width=8, height=8, table_start=0, frame_start=1,
+                       read_err=0, resp=0, fault=0, wait=True):
+        dut = self.dut
+        dut.job_index.value = index
+        dut.job_width.value = width
+        dut.job_height.value = height
+        dut.job_table_start.value = table_start
+        dut.job_frame_start.value = frame_start
+        dut.job_read_err.value = read_err
+        dut.job_resp.value = resp
+        dut.job_fault.value = fault
+        dut.job_valid.value = 1
+        while True:
+            await ReadOnly()
+            ready = int(dut.job_ready.value)
+            await RisingEdge(dut.clk)
+            if ready:
+                break
+        dut.job_valid.value = 0
+        if frame_start and not read_err and not fault:
+            dut.frame_open.value = 1
+        if wait:
+            return await self.wait_event()
+        return None
+
+    async def wait_event(self, limit=200_000):
+        count = len(self.events)
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk)
+            if len(self.events) > count:
+                return self.events[count][1]
+        raise AssertionError("no event within the cycle limit")
+
+    async def idle(self, cycles=5):
+        await ClockCycles(self.dut.clk, cycles)
+
+
+def check_layers(bench, expected, first=0):
+    seen = [cfg for _, cfg in bench.layers[first:]]
+    bench.dut._log.info("layer starts at %s", [cycle for cycle, _ in bench.layers])
+    assert len(seen) == len(expected), f"{len(seen)} layer starts, expected {len(expected)}"
+    for position, (got, want) in enumerate(zip(seen, expected)):
+        for name in CFG_FIELDS:
+            assert got[name] == want[name], \
+                f"layer {position} field {name}: got {got[name]}, expected {want[name]}"
+
+
+def check_stream(bench, layers, first=0):
+    commands = [command for _, command, _ in bench.issues[first:]]
+    expected = model.issue_stream(layers)
+    assert len(commands) == len(expected), \
+        f"{len(commands)} issues, expected {len(expected)}"
+    for position, (got, want) in enumerate(zip(commands, expected)):
+        assert got == want, f"issue {position}: got {got}, expected {want}"
+
+
+def check_loads(bench, layers, first=0):
+    expected = model.group_loads(layers)
+    weights = [(addr, rows) for _, _, addr, rows in bench.wloads[first:]]
+    thresholds = [thr for _, _, thr in bench.tloads[first:]]
+    assert weights == [(addr, rows) for addr, rows, _ in expected], "weight loads differ"
+    assert thresholds == [thr for _, _, thr in expected], "threshold loads differ"
+    slots = [slot for _, slot, _, _ in bench.wloads[first:]]
+    assert slots == [n % 2 for n in range(len(slots))], "load slots do not alternate"
+
+
+async def run_network(dut, entries, width, height, start=0, index=3):
+    bench = Bench(dut)
+    await bench.start()
+    await bench.write_table(start, entries)
+    layers, rejection = model.decode(bench.table, start, width, height, WT_BASE)
+    assert rejection is None
+    dut._log.info("running %d layers, %d issues expected", len(layers),
+                  len(model.issue_stream(layers)))
+    data = await bench.post_job(index=index, width=width, height=height, table_start=start)
+    assert data == model.evt_done(index, 0, 0), f"event {data:#x}"
+    check_layers(bench, layers)
+    check_stream(bench, layers)
+    check_loads(bench, layers)
+    dut._log.info("stream of %d issues matches", len(bench.issues))
+    return bench, layers
+
+
+@cocotb.test()
+async def binary_stream(dut):
+    """Two binary layers with pooling and stride 2 against the loop nest."""
+    entries = [
+        entry(OP_BIN, k=3, s=1, cin=32, cout=64, src=0, dst=1, wt=0x10, thr=0),
+        entry(OP_BIN, k=3, s=2, pool=2, cin=64, cout=32, src=1, dst=0, wt=0x40, thr=64),
+        entry(OP_BIN, k=1, s=1, cin=32, cout=32, src=0, dst=1, wt=0x80, thr=96, last=1),
+    ]
+    bench, _ = await run_network(dut, entries, width=7, height=5)
+    cand = bench.layer_ends
+    assert [index for index, _ in cand] == [0, 1, 2], "layer end indices"
+
+
+@cocotb.test()
+async def plane_stream(dut):
+    """Plane-mode first layer, then a binary layer and a SCORE layer."""
+    entries = [
+        entry(OP_PLANE, k=5, s=2, pool=2, cout=32, dst=0, wt=0, thr=0),
+        entry(OP_BIN, k=3, s=1, cin=32, cout=64, src=0, dst=1, wt=0x20, thr=32),
+        entry(OP_SCORE, k=1, s=1, cin=64, cout=5, src=1, dst=0, wt=0x60, thr=96, cand=1, last=1),
+    ]
+    await run_network(dut, entries, width=37, height=11, start=5)
+
+
+@cocotb.test()
+async def score_stream(dut):
+    """SCORE with a 3x3 kernel as the only layer of a job."""
+    entries = [entry(OP_SCORE, k=3, s=1, cin=64, cout=16, src=1, dst=0, wt=3, thr=2000,
+                     last=1)]
+    bench, _ = await run_network(dut, entries, width=6, height=4, start=62)
+    assert bench.flush_cycles == 0
+
+
+@cocotb.test()
+async def no_bubbles(dut):
+    """With weights loaded in time, a layer issues on every cycle across groups and rows."""
+    entries = [entry(OP_BIN, k=3, s=1, cin=32, cout=64, src=0, dst=1, thr=0, last=1)]
+    bench = Bench(dut)
+    await bench.start()
+    dut.credit_delay.value = 2
+    dut.load_delay.value = 2
+    dut.thr_delay.value = 2
+    await bench.write_table(0, entries)
+    await bench.post_job(width=9, height=6)
+    cycles = [cycle for cycle, _, _ in bench.issues]
+    holes = [b - a for a, b in zip(cycles, cycles[1:]) if b - a != 1]
+    dut._log.info("%d issues over %d cycles", len(cycles), cycles[-1] - cycles[0] + 1)
+    assert not holes, f"bubbles in the issue stream: {holes}"
+
+
+@cocotb.test()
+async def luma_gate(dut):
+    """A plane-mode tile issues only once its luma rows are in the ring."""
+    entries = [entry(OP_PLANE, k=5, s=1, cout=64, dst=1, last=1)]
+    bench = Bench(dut)
+    await bench.start()
+    await bench.write_table(0, entries)
+    dut.luma_rows.value = 0
+    layers, _ = model.decode(bench.table, 0, 17, 9, WT_BASE)
+    cocotb.start_soon(bench.post_job(width=17, height=9, wait=False))
+    rows = 0
+    while not bench.events:
+        await ClockCycles(dut.clk, 40)
+        rows += 1
+        dut.luma_rows.value = rows
+    layer = layers[0]
+    for cycle, command, present in bench.issues:
+        if command[4] == 0:
+            need = model.luma_need(layer, command[0], command[3])
+            assert present >= need, f"tile {command} at cycle {cycle} with {present} rows"
+    check_stream(bench, layers)
+    assert bench.stalls[1] > 0, "no input stall counted"
+    dut._log.info("%d tiles waited for luma rows correctly", len(bench.issues) // 8)
+
+
+@cocotb.test()
+async def credit_limit(dut):
+    """Issue stops at POST_CREDITS pixels while post holds its credits."""
+    entries = [entry(OP_BIN, k=1, s=1, cin=32, cout=32, src=0, dst=1, last=1)]
+    bench = Bench(dut)
+    await bench.start()
+    await bench.write_table(0, entries)
+    dut.credit_hold.value = 1
+    cocotb.start_soon(bench.post_job(width=16, height=8, wait=False))
+    await ClockCycles(dut.clk, 300)
+    pixels = sum(command[5] for _, command, _ in bench.issues)
+    assert pixels == 32, f"{pixels} pixels issued without credits back"
+    assert bench.stalls[2] > 200, "credit stall not counted"
+    dut.credit_hold.value = 0
+    data = await bench.wait_event()
+    assert data == model.evt_done(0, 0, 0)
+    layers, _ = model.decode(bench.table, 0, 16, 8, WT_BASE)
+    check_stream(bench, layers)
+
+
+async def expect_rejection(dut, bench, entries, width, height, index, start=0):
+    await bench.write_table(start, entries)
+    layers, rejection = model.decode(bench.table, start, width, height, WT_BASE)
+    assert rejection is not None, "model accepts the network"
+    issues = len(bench.issues)
+    layer_count = len(bench.layers)
+    data = await bench.post_job(index=index, width=width, height=height, table_start=start)
+    assert data == model.evt_rejected(index, *rejection), \
+        f"event {data:#x}, expected rejection {rejection}"
+    check_layers(bench, layers, first=layer_count)
+    check_stream(bench, layers, first=issues)
+    return rejection
+
+
+@cocotb.test()
+async def rejections(dut):
+    """Every reject reason, on the first layer and on a later one."""
+    bench = Bench(dut)
+    await bench.start()
+    good = entry(OP_BIN, k=3, s=1, cin=32, cout=32, src=0, dst=1)
+    cases = [
+        ("opcode", entry(7)),
+        ("kernel", entry(OP_BIN, k=7, src=0, dst=1)),
+        ("kernel", entry(OP_SCORE, k=5, cout=4, src=0, dst=1, last=1)),
+        ("stride", entry(OP_BIN, k=3, s=3, src=0, dst=1)),
+        ("stride", entry(OP_SCORE, k=1, s=2, cout=4, src=0, dst=1, last=1)),
+        ("pool", entry(OP_BIN, k=3, pool=1, src=0, dst=1)),
+        ("pool", entry(OP_SCORE, k=1, pool=2, cout=4, src=0, dst=1, last=1)),
+        ("cin", entry(OP_BIN, k=3, cin=48, src=0, dst=1)),
+        ("cin", entry(OP_BIN, k=3, cin=288, src=0, dst=1)),
+        ("cout", entry(OP_BIN, k=3, cout=0, src=0, dst=1)),
+        ("cout", entry(OP_SCORE, k=1, cout=17, src=0, dst=1, last=1)),
+        ("window", entry(OP_BIN, k=5, cin=96, src=0, dst=1)),
+        ("plane_not_first", entry(OP_PLANE, k=3, dst=0)),
+        ("score_not_last", entry(OP_SCORE, k=1, cout=4, src=0, dst=1)),
+        ("src_eq_dst", entry(OP_BIN, k=3, src=1, dst=1)),
+        ("src_chain", entry(OP_BIN, k=3, src=0, dst=1)),
+        ("cin_chain", entry(OP_BIN, k=3, cin=64, src=1, dst=0)),
+        ("thr_range", entry(OP_BIN, k=3, cin=32, cout=64, src=1, dst=0, thr=1985)),
+        ("empty_map", entry(OP_BIN, k=3, s=2, pool=2, src=1, dst=0)),
+    ]
+    for number, (reason, bad) in enumerate(cases):
+        for position in (0, 1):
+            if position == 0 and reason in ("plane_not_first", "src_chain", "cin_chain"):
+                continue
+            entries = ([bad] if position == 0 else [good, bad]) + [
+                entry(OP_BIN, k=1, cin=32, src=1, dst=0, last=1)]
+            height = 1 if reason == "empty_map" else 3
+            rejection = await expect_rejection(dut, bench, entries, 3, height,
+                                               index=number, start=10)
+            assert rejection == (10 + position, model.REJECT[reason]), \
+                f"case {reason}: model gives {rejection}"
+            dut._log.info("rejected %s at position %d", reason, position)
+    # Entry 63 without last
+    entries = [good, entry(OP_BIN, k=3, cin=32, src=1, dst=0)]
+    rejection = await expect_rejection(dut, bench, entries, 3, 3, index=40, start=62)
+    assert rejection == (63, model.REJECT["no_last"])
+    assert bench.restores == len(bench.events), "cand_restore not pulsed per rejection"
+
+
+@cocotb.test()
+async def bank_fit_looks_two_ahead(dut):
+    """A 160x101x64 map fits with a 1x1 reader and is rejected with a 3x3 reader."""
+    bench = Bench(dut)
+    await bench.start()
+    first = entry(OP_BIN, k=3, s=1, cin=32, cout=64, src=0, dst=1, wt=0)
+    rejection = await expect_rejection(
+        dut, bench, [first, entry(OP_BIN, k=3, cin=64, cout=32, src=1, dst=0, last=1)],
+        160, 101, index=1)
+    assert rejection == (0, model.REJECT["bank_fit"])
+    assert not bench.layers, "rejected layer started"
+    await bench.write_table(0, [first, entry(OP_BIN, k=1, cin=64, cout=32, src=1, dst=0,
+                                             last=1)])
+    await bench.post_job(index=2, width=160, height=101, wait=False)
+    while not bench.layers:
+        await RisingEdge(dut.clk)
+    cfg = bench.layers[0][1]
+    assert cfg["out_pitch"] == 322, f"pitch {cfg['out_pitch']}"
+    assert cfg["out_h"] * cfg["out_pitch"] == 32522
+    await ClockCycles(dut.clk, 50)
+    dut.abort.value = 1
+    await RisingEdge(dut.clk)
+    dut.abort.value = 0
+    data = await bench.wait_event()
+    assert data == model.evt_aborted(2)
+
+
+@cocotb.test()
+async def next_layer_prefetch(dut):
+    """The next layer's first group is loaded while the last group still issues."""
+    entries = [
+        entry(OP_BIN, k=3, s=1, cin=32, cout=64, src=0, dst=1, wt=0x100, thr=0),
+        entry(OP_BIN, k=3, s=1, cin=64, cout=32, src=1, dst=0, wt=0x900, thr=64, last=1),
+    ]
+    bench, layers = await run_network(dut, entries, width=12, height=8)
+    next_addr = layers[1]["wt_addr"]
+    load_cycle = next(cycle for cycle, _, addr, _ in bench.wloads if addr == next_addr)
+    last_cycle = next(cycle for cycle, command, _ in bench.issues if command[8])
+    last_group_start = next(cycle for cycle, command, _ in bench.issues
+                            if command[0] == layers[0]["groups"] - 1)
+    dut._log.info("next layer load at %d, last group %d..%d", load_cycle, last_group_start,
+                  last_cycle)
+    assert last_group_start <= load_cycle < last_cycle, "next layer's group 0 not prefetched"
+
+
+@cocotb.test()
+async def layer_gap(dut):
+    """Gap from the last issue of a layer to the first of the next, instant responders."""
+    entries = [
+        entry(OP_BIN, k=3, s=1, cin=32, cout=32, src=0, dst=1, wt=0, thr=0),
+        entry(OP_BIN, k=3, s=1, cin=32, cout=32, src=1, dst=0, wt=0x80, thr=32),
+        entry(OP_BIN, k=1, s=1, cin=32, cout=32, src=0, dst=1, wt=0x100, thr=64, last=1),
+    ]
+    bench = Bench(dut)
+    await bench.start()
+    dut.spad_delay.value = 0
+    dut.credit_delay.value = 0
+    dut.load_delay.value = 0
+    dut.thr_delay.value = 0
+    await bench.write_table(0, entries)
+    await bench.post_job(width=10, height=10)
+    lasts = [cycle for cycle, command, _ in bench.issues if command[8]]
+    firsts = [bench.issues[0][0]] + [bench.issues[n + 1][0] for n, (_, command, _) in
+                                     enumerate(bench.issues[:-1]) if command[8]]
+    measured = [b - a for a, b in zip(lasts, firsts[1:])]
+    dut._log.info("gaps measured %s, reported %s", measured, bench.gaps)
+    assert bench.gaps == measured, "reported gaps differ from the issue stream"
+    assert max(measured) <= 40, "layer gap over the planned 40 cycles"
+
+
+async def start_abortable(dut, bench, index):
+    entries = [
+        entry(OP_BIN, k=3, s=1, cin=32, cout=64, src=0, dst=1, wt=0, thr=0),
+        entry(OP_BIN, k=3, s=1, cin=64, cout=32, src=1, dst=0, wt=0x80, thr=64, last=1),
+    ]
+    await bench.write_table(0, entries)
+    await bench.post_job(index=index, width=10, height=10, wait=False)
+
+
+async def pulse(dut, name, cycles=1):
+    getattr(dut, name).value = 1
+    await ClockCycles(dut.clk, cycles)
+    getattr(dut, name).value = 0
+
+
+async def run_clean_job(dut, bench, index):
+    """A one-layer job that must complete normally after an abnormal end."""
+    await bench.write_table(20, [entry(OP_BIN, k=1, cin=32, cout=32, src=0, dst=1, last=1)])
+    issues = len(bench.issues)
+    data = await bench.post_job(index=index, width=4, height=4, table_start=20)
+    assert data == model.evt_done(index, 0, 0), f"event {data:#x}"
+    layers, _ = model.decode(bench.table, 20, 4, 4, WT_BASE)
+    check_stream(bench, layers, first=issues)
+
+
+@cocotb.test()
+async def abort_points(dut):
+    """Abort before the first issue, mid-layer, in the drain, and while idle."""
+    bench = Bench(dut)
+    await bench.start()
+    for index, delay in enumerate((3, 12, 150, 400)):
+        await start_abortable(dut, bench, 10 + index)
+        await ClockCycles(dut.clk, delay)
+        restores = bench.restores
+        await pulse(dut, "abort")
+        data = await bench.wait_event()
+        assert data == model.evt_aborted(10 + index), f"abort at {delay}: event {data:#x}"
+        assert bench.restores == restores + 1, "no cand_restore"
+        assert int(dut.halted.value) == 0
+        dut._log.info("abort after %d cycles: aborted event", delay)
+        await run_clean_job(dut, bench, 30 + index)
+    # Abort while idle does nothing
+    events = len(bench.events)
+    await pulse(dut, "abort")
+    await bench.idle(20)
+    assert len(bench.events) == events and int(dut.busy.value) == 0
+    # Drain of the last layer: hold post busy, abort ends the job
+    await bench.write_table(20, [entry(OP_BIN, k=1, cin=32, cout=32, src=0, dst=1, last=1)])
+    dut.post_hold.value = 1
+    await bench.post_job(index=50, width=4, height=4, table_start=20, wait=False)
+    while not any(command[8] for _, command, _ in bench.issues[-1:]):
+        await RisingEdge(dut.clk)
+    await ClockCycles(dut.clk, 30)
+    assert len(bench.events) == events, "done before post was idle"
+    await pulse(dut, "abort")
+    dut.post_hold.value = 0
+    data = await bench.wait_event()
+    assert data == model.evt_aborted(50)
+
+
+@cocotb.test()
+async def abort_on_handover(dut):
+    """Abort in the cycle in which a done event is handed over does nothing."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.write_table(20, [entry(OP_BIN, k=1, cin=32, cout=32, src=0, dst=1, last=1)])
+    dut.evt_ready.value = 0
+    await bench.post_job(index=5, width=4, height=4, table_start=20, wait=False)
+    while not int(dut.evt_valid.value):
+        await RisingEdge(dut.clk)
+    await ClockCycles(dut.clk, 3)
+    dut.evt_ready.value = 1
+    dut.abort.value = 1
+    await RisingEdge(dut.clk)
+    dut.abort.value = 0
+    dut.evt_ready.value = 1
+    await bench.idle(20)
+    assert [data for _, data in bench.events] == [model.evt_done(5, 0, 0)]
+    assert int(dut.busy.value) == 0 and int(dut.halted.value) == 0
+
+
+@cocotb.test()
+async def error_teardown_and_halt(dut):
+    """A weight read error ends the job once, absorbs aborts, and halts until abort."""
+    bench = Bench(dut)
+    await bench.start()
+    await start_abortable(dut, bench, 7)
+    await ClockCycles(dut.clk, 60)
+    dut.post_hold.value = 1
+    dut.err_client.value = model.CL_WEIGHT
+    dut.err_resp.value = 2
+    await pulse(dut, "err_valid")
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.flush.value) == 1, "no flush after the error"
+    await pulse(dut, "abort")
+    await ClockCycles(dut.clk, 5)
+    dut.post_hold.value = 0
+    data = await bench.wait_event()
+    assert data == model.evt_error(7, model.SRC_WEIGHT_READ, 2), f"event {data:#x}"
+    await bench.idle(5)
+    assert int(dut.halted.value) == 1, "not halted after the error"
+    # Halted: a posted job waits
+    cocotb.start_soon(bench.post_job(index=8, width=4, height=4, table_start=20, wait=False))
+    await bench.write_table(20, [entry(OP_BIN, k=1, cin=32, cout=32, src=0, dst=1, last=1)])
+    await bench.idle(30)
+    assert bench.job_starts == 1, "job accepted while halted"
+    await pulse(dut, "abort")
+    data = await bench.wait_event()
+    assert data == model.evt_done(8, 0, 0)
+    assert len(bench.events) == 2
+    dut._log.info("error event once, halt cleared by abort, next job done")
+
+
+@cocotb.test()
+async def abort_on_error_handover(dut):
+    """Abort in the handover cycle of an error event is absorbed and the halt stays."""
+    bench = Bench(dut)
+    await bench.start()
+    dut.evt_ready.value = 0
+    await start_abortable(dut, bench, 9)
+    await ClockCycles(dut.clk, 40)
+    dut.err_client.value = model.CL_CAND
+    dut.err_resp.value = 3
+    await pulse(dut, "err_valid")
+    while not int(dut.evt_valid.value):
+        await RisingEdge(dut.clk)
+    dut.evt_ready.value = 1
+    await pulse(dut, "abort")
+    await bench.idle(5)
+    assert bench.events[-1][1] == model.evt_error(9, model.SRC_CAND_WRITE, 3)
+    assert int(dut.halted.value) == 1, "abort in the handover cycle cleared the halt"
+    await pulse(dut, "abort")
+    await bench.idle(2)
+    assert int(dut.halted.value) == 0
+
+
+@cocotb.test()
+async def descriptor_errors(dut):
+    """Descriptor read error, bad descriptor and a job on a closed frame."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.write_table(20, [entry(OP_BIN, k=1, cin=32, cout=32, src=0, dst=1, last=1)])
+    data = await bench.post_job(index=1, frame_start=0, table_start=20)
+    assert data == model.evt_error(1, model.SRC_FRAME_CLOSED), f"event {data:#x}"
+    assert bench.job_starts == 0 and bench.closes == 0
+    data = await bench.post_job(index=2, fault=3, table_start=20)
+    assert data == model.evt_error(2, model.SRC_DESC_CHECK, fault=3), f"event {data:#x}"
+    assert bench.closes == 1 and int(dut.halted.value) == 0
+    data = await bench.post_job(index=3, fault=1, frame_start=0, table_start=20)
+    assert data == model.evt_error(3, model.SRC_DESC_CHECK, fault=1)
+    assert bench.closes == 1, "frame closed by a fault without frame start"
+    data = await bench.post_job(index=4, read_err=1, resp=3, table_start=20)
+    assert data == model.evt_error(4, model.SRC_DESC_READ, 3), f"event {data:#x}"
+    await bench.idle(2)
+    assert bench.closes == 2 and int(dut.halted.value) == 1
+    assert bench.job_starts == 0 and not bench.issues
+    await pulse(dut, "abort")
+    await bench.idle(2)
+    assert int(dut.halted.value) == 0
+
+
+@cocotb.test()
+async def accept_conditions(dut):
+    """No job is taken while disabled, without event space, or during quiesce."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.write_table(20, [entry(OP_BIN, k=1, cin=32, cout=32, src=0, dst=1, last=1)])
+    for name, value in (("enable", 0), ("evt_space", 0), ("quiesce", 1)):
+        getattr(dut, name).value = value
+        cocotb.start_soon(bench.post_job(index=6, width=4, height=4, table_start=20,
+                                         wait=False))
+        await bench.idle(30)
+        assert bench.job_starts == 0, f"job taken with {name}={value}"
+        getattr(dut, name).value = 1 - value
+        await bench.wait_event()
+        await bench.idle(3)
+        bench.job_starts = 0
+        dut._log.info("job waited for %s", name)

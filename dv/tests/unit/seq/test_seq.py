@@ -584,3 +584,21 @@ async def accept_conditions(dut):
         await bench.idle(3)
         bench.job_starts = 0
         dut._log.info("job waited for %s", name)
+
+
+@cocotb.test()
+async def quiesce_aborts(dut):
+    """Quiesce ends a running job with an aborted event and holds off the next one."""
+    bench = Bench(dut)
+    await bench.start()
+    await start_abortable(dut, bench, 12)
+    await ClockCycles(dut.clk, 80)
+    dut.quiesce.value = 1
+    data = await bench.wait_event()
+    assert data == model.evt_aborted(12), f"event {data:#x}"
+    cocotb.start_soon(bench.post_job(index=13, width=4, height=4, table_start=0, wait=False))
+    await bench.idle(30)
+    assert bench.job_starts == 1 and int(dut.busy.value) == 0
+    dut.quiesce.value = 0
+    await bench.wait_event()
+    dut._log.info("quiesce aborted the job and held the next one")

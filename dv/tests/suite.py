@@ -79,6 +79,12 @@ SUITE = [
         "env": ["SQB_LONG=1", "COCOTB_TEST_FILTER=mac_efficiency_3x3_256|bank_fit_passes_with_next_kernel_1"],
         "tier": "long",
     },
+    {
+        "name": "seq",
+        "tests": "dv/tests/unit/seq/test_seq.py",
+        "top": "sqb_seq_tb",
+        "filelists": ["dv/tests/unit/seq/seq_tb.f"],
+    },
 ] + [
     {
         "name": f"top_builds_{build}",

@@ -36,6 +36,7 @@ class WeightBench:
         self.expected_releases = [0, 0]
         self.rows_checked = 0
         self.flush = False
+        self.flush_on_last_beat = False
         self.failures = []
         self.cycle = 0
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
@@ -126,6 +127,8 @@ class WeightBench:
                 dut.rsp_data.value = data
                 dut.done.value = int(last)
                 dut.done_err.value = 0
+                if last and self.flush_on_last_beat:
+                    self.flush = True
             await ReadOnly()
             if not int(dut.rst_n.value):
                 continue
@@ -314,6 +317,35 @@ async def flush_abandons_load(dut):
     bench.load(0, 0x9000, 3)
     await bench.wait_loaded(0)
     bench.run_group(0, 3)
+    await bench.settle()
+    bench.finish()
+
+
+@cocotb.test()
+async def flush_on_last_word(dut):
+    """Flush in the cycle the last lane word is written: the load is abandoned, not reported"""
+    bench = WeightBench(dut, seed=11)
+    await bench.reset()
+    bench.rsp_gap = 0.0
+    bench.flush_on_last_beat = True
+    bench.load(1, 0x7000, 2)
+    for _ in range(200):
+        await FallingEdge(dut.clk)
+        if bench.flush:
+            break
+    bench.flush_on_last_beat = False
+    await ClockCycles(dut.clk, 4)
+    await ReadOnly()
+    if not int(dut.wbuf_idle.value):
+        bench.fail("wbuf_idle low after the flush")
+    await FallingEdge(dut.clk)
+    bench.flush = False
+    if bench.loaded[1]:
+        bench.fail("load flushed on its last word reported loaded")
+    bench.halves = [None, None]
+    bench.load(1, 0x7400, 4)
+    await bench.wait_loaded(1)
+    bench.run_group(1, 4)
     await bench.settle()
     bench.finish()
 

@@ -141,6 +141,75 @@ async def priority(dut):
 
 
 @cocotb.test()
+async def write_priority(dut):
+    """Event writes go ahead of candidate writes offered in the same cycle"""
+    rng = random.Random(7)
+    bench = await start(dut, seed=7)
+    bench.mem.write_if.aw_channel.pause = True
+    event_low = REGIONS["event"][0]
+    cand_low = REGIONS["cand"][0]
+    for index in range(3):
+        bench.write("cand", cand_low + 64 * index, random_words(rng, 4))
+        bench.write("event", event_low + BEAT * index, [rng.getrandbits(128)], [FULL])
+    await ClockCycles(dut.clk, 20)
+    bench.mem.write_if.aw_channel.pause = False
+    await bench.drain()
+    order = [region_of(address) for _, address, _ in bench.mem.aw_log]
+    dut._log.info("write order: %s", " ".join(order))
+    if order[:3] != ["event"] * 3:
+        bench.fail(f"write order {order}, events first expected")
+    bench.check_memory(event_low, event_low + 0x40)
+    bench.check_memory(cand_low, cand_low + 0xC0)
+    bench.finish()
+
+
+@cocotb.test()
+async def flush_drops_unsent_write(dut):
+    """A candidate write held behind eight unanswered writes is dropped by flush, the rest finish"""
+    rng = random.Random(9)
+    bench = await start(dut, seed=9)
+    bench.mem.write_if.b_channel.queue_occupancy_limit = 32
+    bench.mem.write_if.aw_channel.queue_occupancy_limit = 32
+    bench.mem.write_if.b_channel.pause = True
+    cand_low = REGIONS["cand"][0]
+    for index in range(12):
+        bench.write("cand", cand_low + 64 * index, random_words(rng, 4))
+    for _ in range(400):
+        await ClockCycles(dut.clk, 1)
+        if len(bench.mem.aw_log) >= 8:
+            break
+    await ClockCycles(dut.clk, 20)
+    cand = bench.writers["cand"]
+    dut._log.info("%d writes issued, %d accepted, flushing", len(bench.mem.aw_log), cand.accepted)
+    if len(bench.mem.aw_log) != 8 or cand.accepted != 9:
+        bench.fail(f"{len(bench.mem.aw_log)} writes issued and {cand.accepted} accepted, "
+                   "expected 8 and 9")
+    bench.set_flush(True)
+    await ClockCycles(dut.clk, 4)
+    bench.mem.write_if.b_channel.pause = False
+    for _ in range(400):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.dma_idle.value):
+            break
+    await ClockCycles(dut.clk, 4)
+    issued = {address for _, address, _ in bench.mem.aw_log}
+    if len(issued) != 8:
+        bench.fail(f"{len(issued)} writes issued, the held one should have been dropped")
+    if cand.completed != 8:
+        bench.fail(f"{cand.completed} candidate completions, expected 8")
+    leftover = [entry[1] for entry in cand.dones]
+    if leftover != [cand_low + 64 * 8]:
+        bench.fail(f"owed completions {leftover}")
+    cand.dones.clear()
+    bench.set_flush(False)
+    bench.write("cand", cand_low + 0x400, random_words(rng, 4))
+    await bench.drain()
+    bench.check_memory(cand_low, cand_low + 0x440)
+    bench.finish()
+
+
+@cocotb.test()
 async def read_errors(dut):
     """SLVERR and DECERR on every read client, mid-burst and across bursts"""
     rng = random.Random(21)

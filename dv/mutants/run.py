@@ -3,8 +3,11 @@
 
 import argparse
 import csv
+import os
+import re
 import runpy
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -122,17 +125,33 @@ def run_test(copy, row, timeout):
     for list_file in [copy / item for item in command if item.endswith(".f")]:
         if not list_file.exists():
             return "no test", f"missing {list_file.relative_to(copy)}"
-    log_path = copy / "test.log"
-    try:
-        with open(log_path, "w") as log:
-            code = subprocess.run(command, cwd=copy, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-    except subprocess.TimeoutExpired:
-        return "timeout", f"over {timeout} s"
     build = copy / "build" / "sim" / "default" / name
     results = build / "results.xml"
     sim_log = build / "sim.log"
-    started = sim_log.exists() and "Running tests" in sim_log.read_text(errors="replace")
+    log_path = copy / "test.log"
+    failed_pattern = re.compile(r"cocotb\.regression\s+\S+\.(\S+) failed")
+    start = time.time()
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=copy, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        while True:
+            try:
+                code = process.wait(timeout=5)
+                break
+            except subprocess.TimeoutExpired:
+                pass
+
+            # Stop at the first failed test, or at the wall-clock limit
+            text = sim_log.read_text(errors="replace") if sim_log.exists() else ""
+            failed = failed_pattern.findall(text)
+            if failed or time.time() - start > timeout:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                if failed:
+                    return "killed", f"by {failed[0]}"
+                return "timeout", f"over {timeout} s"
+    text = sim_log.read_text(errors="replace") if sim_log.exists() else ""
+    started = "Running tests" in text
     if results.exists():
         failed = [case.get("name") for case in ElementTree.parse(results).iter("testcase")
                   if case.find("failure") is not None or case.find("error") is not None]

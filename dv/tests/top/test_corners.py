@@ -306,6 +306,9 @@ async def layer_rejects(dut, reason):
     elif reason == "empty_map":
         second.s, second.pool = 2, 2
         width, height = 2, 2
+
+    # Drop the rejected entry's weights, which no longer match its fields and are never read
+    network.weights[1] = None
     await runner.program(network)
     (job,) = await run_jobs(tb, runner, [(runner.descriptor(width, height),
                                           bits_for(rng, network, width, height))])

@@ -103,7 +103,8 @@ module sqb_seq_decode
   logic bad_wbuf;
 
   // Steps 6 to 8 results
-  logic [PRODUCT_W-1:0] product_stage;
+  logic [PRODUCT_W-1:0] product_low;
+  logic [PRODUCT_W-1:0] product_high;
   logic [PRODUCT_W-1:0] product;
   logic bad_empty;
   logic bad_fit;
@@ -256,12 +257,14 @@ module sqb_seq_decode
   end
 
   // Bank fit multiply, two stages
+  // Split the pitch into bytes so that each stage carries one short multiply or one add.
   always_ff @(posedge clk) begin
     if (step[5]) begin
-      product_stage <= PRODUCT_W'(out_h) * PRODUCT_W'(out_pitch);
+      product_low  <= PRODUCT_W'(out_h) * PRODUCT_W'(out_pitch[7:0]);
+      product_high <= PRODUCT_W'(out_h) * PRODUCT_W'(out_pitch[PITCH_W-1:8]);
     end
     if (step[6]) begin
-      product <= product_stage;
+      product <= product_low + (product_high << 8);
     end
   end
 

@@ -31,6 +31,7 @@ module sqb_wbuf_chk
 
   logic [1:0] filling;
   logic [WARM_W-1:0] since_reset;
+  logic [WARM_W-1:0] since_flush;
   logic [OWED_W-1:0] beats_owed;
   logic [CHUNK_W-1:0] load_rows_seen;
 
@@ -56,11 +57,20 @@ module sqb_wbuf_chk
     end
   end
 
+  // Count cycles since reset and since the last flush
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       since_reset <= '0;
     end else if (since_reset != '1) begin
       since_reset <= since_reset + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      since_flush <= '0;
+    end else if (since_flush != '1) begin
+      since_flush <= since_flush + 1'b1;
     end
   end
 
@@ -77,12 +87,19 @@ module sqb_wbuf_chk
   a_read_while_loading :
   assert property (@(posedge clk) disable iff (!rst_n) !(|(read_enable & filling)));
 
-  // Rows leave exactly GATHER_LAT cycles after their issue
+  // Rows leave exactly GATHER_LAT cycles after their issue, except those a flush drops
   a_row_latency :
   assert property (@(posedge clk) disable iff (!rst_n || (since_reset <= WARM_W'(GATHER_LAT)))
-      wrow_valid == $past(
+      wrow_valid |-> $past(
       issue_valid, GATHER_LAT
   ));
+
+  a_row_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || flush ||
+      (since_reset <= WARM_W'(GATHER_LAT)) || (since_flush < WARM_W'(GATHER_LAT)))
+      $past(
+      issue_valid, GATHER_LAT
+  ) |-> wrow_valid);
 
   a_release :
   assert property (@(posedge clk) disable iff (!rst_n || (since_reset <= WARM_W'(GATHER_LAT)))

@@ -180,8 +180,9 @@ module sqb_wbuf
   assign issue_read.row = (layer.cfg.mode == MODE_PLANE) ? '0 : WROW_W'(issue.cmd.chunk);
   assign issue_read.group_last = issue.cmd.group_last;
 
+  // Drop reads in flight on flush, as the gather drops their vectors
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || layer.flush) begin
       read_pipe <= '0;
       out_valid <= 1'b0;
     end else begin
@@ -227,7 +228,7 @@ module sqb_wbuf
 
   // Register the row of the half that was read
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || layer.flush) begin
       wrow.valid <= 1'b0;
       released   <= 2'b00;
     end else begin

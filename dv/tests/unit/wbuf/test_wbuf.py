@@ -101,8 +101,9 @@ class WeightBench:
         while True:
             await FallingEdge(dut.clk)
             self.cycle += 1
-            dut.flush.value = int(self.flush)
-            offered_load = self.load_request is not None and not self.flush
+            flush_driven = self.flush
+            dut.flush.value = int(flush_driven)
+            offered_load = self.load_request is not None and not flush_driven
             dut.load_valid.value = int(offered_load)
             if offered_load:
                 slot, address, rows, _ = self.load_request
@@ -119,7 +120,7 @@ class WeightBench:
                 dut.issue_group_last.value = int(issued[2])
             accept_request = self.rng.random() < 0.7
             dut.req_ready.value = int(accept_request)
-            send = bool(self.beat_queue) and self.rng.random() >= self.rsp_gap and not self.flush
+            send = bool(self.beat_queue) and self.rng.random() >= self.rsp_gap and not flush_driven
             dut.rsp_valid.value = int(send)
             dut.done.value = 0
             if send:
@@ -132,9 +133,9 @@ class WeightBench:
             await ReadOnly()
             if not int(dut.rst_n.value):
                 continue
-            self._sample(offered_load, issued, accept_request)
+            self._sample(offered_load, issued, accept_request, flush_driven)
 
-    def _sample(self, offered_load, issued, accept_request):
+    def _sample(self, offered_load, issued, accept_request, flush_driven):
         dut = self.dut
         if offered_load and int(dut.load_ready.value):
             slot, _, _, table = self.load_request
@@ -191,6 +192,9 @@ class WeightBench:
                 released = int(dut.released.value) >> slot & 1
                 if not released:
                     self.fail(f"released[{slot}] missing with the group's last row")
+        # Rows in flight when flush reaches the unit are dropped, as the gather drops vectors
+        if flush_driven:
+            self.in_flight.clear()
 
     # Helpers for the tests
 
@@ -347,6 +351,32 @@ async def flush_on_last_word(dut):
     await bench.wait_loaded(1)
     bench.run_group(1, 4)
     await bench.settle()
+    bench.finish()
+
+
+@cocotb.test()
+async def flush_drops_reads(dut):
+    """Flush with rows in flight drops them in step with the gather, then reads resume"""
+    bench = WeightBench(dut, seed=17)
+    await bench.reset()
+    bench.load(0, 0x2000, 6)
+    await bench.wait_loaded(0)
+    for _ in range(4):
+        bench.run_group(0, 6)
+    await ClockCycles(dut.clk, 10)
+    await FallingEdge(dut.clk)
+    bench.flush = True
+    bench.issue_queue.clear()
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    bench.flush = False
+    bench.halves = [None, None]
+    await ClockCycles(dut.clk, GATHER_LAT + 2)
+    bench.load(0, 0x2800, 5)
+    await bench.wait_loaded(0)
+    bench.run_group(0, 5)
+    await bench.settle()
+    dut._log.info("%d rows checked around the flush", bench.rows_checked)
     bench.finish()
 
 

@@ -262,7 +262,10 @@ module sqb_dma_rd
   end
 
   always_ff @(posedge clk) begin
-    if (any_grant) begin
+    if (!rst_n) begin
+      ar_addr <= '0;
+      ar_len  <= '0;
+    end else if (any_grant) begin
       ar_addr <= {grant_addr, BEAT_SHIFT'(0)};
       ar_len  <= LEN_W'(grant_burst - 1'b1);
     end

@@ -132,19 +132,30 @@ module sqb_dma_wr
     end
   end
 
+  // Reset the address fields so the channel payload is known out of reset
   always_ff @(posedge clk) begin
-    if (evt_take) begin
+    if (!rst_n) begin
+      hold.cand  <= 1'b0;
+      hold.addr  <= '0;
+      hold.beats <= 3'd1;
+    end else if (evt_take) begin
       hold.cand  <= 1'b0;
       hold.addr  <= evt_wr.req_addr;
       hold.beats <= evt_wr.req_beats;
-      hold.data  <= evt_wr.req_data;
-      hold.strb  <= evt_wr.req_strb;
     end else if (cand_take) begin
       hold.cand  <= 1'b1;
       hold.addr  <= cand_wr.req_addr;
       hold.beats <= cand_wr.req_beats;
-      hold.data  <= cand_wr.req_data;
-      hold.strb  <= cand_wr.req_strb;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (evt_take) begin
+      hold.data <= evt_wr.req_data;
+      hold.strb <= evt_wr.req_strb;
+    end else if (cand_take) begin
+      hold.data <= cand_wr.req_data;
+      hold.strb <= cand_wr.req_strb;
     end
   end
 
@@ -174,12 +185,19 @@ module sqb_dma_wr
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      send_final <= '0;
+    end else if (move) begin
+      send_final <= BEAT_INDEX_W'(hold.beats - 1'b1);
+    end
+  end
+
   // Shift the payload so that the current beat is always entry 0
   always_ff @(posedge clk) begin
     if (move) begin
-      send_final <= BEAT_INDEX_W'(hold.beats - 1'b1);
-      send_data  <= hold.data;
-      send_strb  <= hold.strb;
+      send_data <= hold.data;
+      send_strb <= hold.strb;
     end else if (w_shake) begin
       send_data <= {AXI_DW'(0), send_data[PAYLOAD_BEATS-1:1]};
       send_strb <= {AXI_STRBW'(0), send_strb[PAYLOAD_BEATS-1:1]};

@@ -71,19 +71,34 @@ SUITE = [
         "sources": CHECKERS,
     },
     {
-        "name": "top_long",
+        "name": "top_mac",
         "tests": "dv/tests/top/test_perf.py",
         "top": "sqb_top",
         "filelists": DEFAULT,
         "sources": CHECKERS,
         "env": ["SQB_LONG=1", "COCOTB_TEST_FILTER=mac_efficiency_3x3_256|bank_fit_passes_with_next_kernel_1"],
-        "tier": "long",
     },
     {
         "name": "seq",
         "tests": "dv/tests/unit/seq/test_seq.py",
         "top": "sqb_seq_tb",
         "filelists": ["dv/tests/unit/seq/seq_tb.f"],
+    },
+    {
+        "name": "dma",
+        "tests": "dv/tests/unit/dma/test_dma.py",
+        "top": "sqb_dma_tb",
+        "filelists": ["rtl/common.f", "rtl/dma/dma.f"],
+        "sources": ["dv/checkers/sqb_dma_chk.sv", "dv/checkers/sqb_dma_bind.sv",
+                    "dv/tests/unit/dma/sqb_dma_tb.sv"],
+    },
+    {
+        "name": "wbuf",
+        "tests": "dv/tests/unit/wbuf/test_wbuf.py",
+        "top": "sqb_wbuf_tb",
+        "filelists": ["rtl/common.f", "rtl/macro_models.f", "rtl/wbuf/wbuf.f"],
+        "sources": ["dv/checkers/sqb_wbuf_chk.sv", "dv/checkers/sqb_wbuf_bind.sv",
+                    "dv/tests/unit/wbuf/sqb_wbuf_tb.sv"],
     },
 ] + [
     {

@@ -17,7 +17,7 @@ module sqb_luma_fill
     input layer_t cfg,
     input job_ctx_t job,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [SEQ_W-1:0] release_seq,
+    input logic [SEQ_W:0] release_limit,
     input logic release_all,
     output logic req_valid,
     input logic req_ready,
@@ -44,6 +44,7 @@ module sqb_luma_fill
   } req_state_e;
 
   // Request side
+  logic clear;
   req_state_e req_state;
   logic [SEQ_W-1:0] req_seq;
   logic [DIM_W-1:0] req_row;
@@ -75,8 +76,8 @@ module sqb_luma_fill
   logic [4:0] emit_slot;
   logic [LIN_W-1:0] emit_slot_base;
   logic [DIM_W-1:0] emit_quad;
-  logic [DIM_W-1:0] quads;
-  logic [BEAT_W-1:0] emit_beats;
+  logic [DIM_W-1:0] last_quad;
+  logic [BEAT_W-1:0] emit_span;
   logic [3:0] emit_offset;
   logic emit_have;
   logic [AXI_DW-1:0] emit_low;
@@ -94,14 +95,29 @@ module sqb_luma_fill
   assign req_row_beats = BEAT_W'((SPAN_W'(req_row_addr[3:0]) + SPAN_W'(cfg.in_w) - SPAN_W'(1)) >> 4)
       + BEAT_W'(1);
   assign piece = (req_left > BEAT_W'(BURST_BEATS)) ? BEAT_W'(BURST_BEATS) : req_left;
-  assign room = release_all || ({1'b0, req_seq} < ({1'b0, release_seq} + (SEQ_W + 1)'(LUMA_RING_ROWS)));
-  assign req_valid = (req_state == REQ_PIECE) && (credits >= CREDIT_W'(piece));
+  assign room = release_all || ({1'b0, req_seq} < release_limit);
+  assign req_valid = (req_state == REQ_PIECE) && (credits >= CREDIT_W'(piece)) && !clear;
   assign req_beats = REQ_BEATS_W'(piece);
   assign req_accept = req_valid && req_ready;
 
-  // Walk rows of every channel-group pass
+  // Clear the request side from a local flop
+  // A reset or flush reaches the requests one cycle late, which is harmless because the DMA
+  // ignores luma requests during a flush and the core reset lasts several cycles. The late clear
+  // keeps the core reset and flush fan-out off the request address and length paths.
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    clear <= !rst_n || flush;
+  end
+
+  // Walk rows of every channel-group pass
+  // A start wins over the late clear, so a layer may begin in the cycle after a flush ends.
+  always_ff @(posedge clk) begin
+    if (start) begin
+      req_state <= (cfg.mode == MODE_PLANE) ? REQ_ROW : REQ_IDLE;
+      req_seq <= '0;
+      req_row <= '0;
+      req_pass <= '0;
+      req_row_addr <= job.frame_base;
+    end else if (clear) begin
       req_state <= REQ_IDLE;
       req_seq <= '0;
       req_row <= '0;
@@ -109,12 +125,6 @@ module sqb_luma_fill
       req_row_addr <= '0;
       req_addr <= '0;
       req_left <= '0;
-    end else if (start) begin
-      req_state <= (cfg.mode == MODE_PLANE) ? REQ_ROW : REQ_IDLE;
-      req_seq <= '0;
-      req_row <= '0;
-      req_pass <= '0;
-      req_row_addr <= job.frame_base;
     end else begin
       case (req_state)
         REQ_ROW: begin
@@ -176,12 +186,17 @@ module sqb_luma_fill
   );
 
   // Shape the row being emitted
-  assign quads = (cfg.in_w + DIM_W'(15)) >> 4;
+  // The span of a row is registered a cycle after its address moves. It is read only once the
+  // first beat of the row is held, which is never in the row's first cycle.
   assign emit_offset = emit_row_addr[3:0];
-  assign emit_beats = BEAT_W'((SPAN_W'(emit_offset) + SPAN_W'(cfg.in_w) - SPAN_W'(1)) >> 4)
-      + BEAT_W'(1);
-  assign emit_last = (emit_quad == quads - DIM_W'(1));
-  assign need_next = (BEAT_W'(emit_quad) + BEAT_W'(1)) < emit_beats;
+
+  always_ff @(posedge clk) begin
+    last_quad <= ((cfg.in_w + DIM_W'(15)) >> 4) - DIM_W'(1);
+    emit_span <= BEAT_W'((SPAN_W'(emit_offset) + SPAN_W'(cfg.in_w) - SPAN_W'(1)) >> 4);
+  end
+
+  assign emit_last = (emit_quad == last_quad);
+  assign need_next = BEAT_W'(emit_quad) < emit_span;
   assign emit_free = !write_valid || write_grant;
 
   // Pick the step: load the first beat, or form a quad

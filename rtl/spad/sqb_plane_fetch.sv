@@ -33,7 +33,7 @@ module sqb_plane_fetch
     output logic [WIN_COLS-1:0][7:0] row_bytes,
     output logic tile_done,
     output logic [SEQ_W-1:0] luma_rows,
-    output logic [SEQ_W-1:0] release_seq,
+    output logic [SEQ_W:0] release_limit,
     output logic release_all,
     output logic busy
 );
@@ -66,8 +66,25 @@ module sqb_plane_fetch
   logic rows_ok;
   logic go;
   logic last_dy;
-  logic [DIM_W-1:0] last_tile;
   logic walk_done;
+  logic [SEQ_W-1:0] need_now;
+
+  // Layer constants
+  logic [DIM_W-1:0] last_tile;
+  logic [DIM_W-1:0] last_row;
+  logic [GRP_W-1:0] last_pass;
+  logic [SEQ_W-1:0] first_raw;
+  logic [SEQ_W-1:0] first_need;
+  logic [SEQ_W-1:0] start_need;
+
+  // Walker position flags and sums, one cycle behind the position
+  logic tile_end;
+  logic row_end;
+  logic pass_final;
+  logic [SEQ_W-1:0] step_need_raw;
+  logic [SEQ_W-1:0] wrap_need_raw;
+  logic [SEQ_W-1:0] wrap_need;
+  logic [SEQ_W-1:0] wrap_pass_end;
 
   // Walker, next tile
   logic [GRP_W-1:0] next_pass;
@@ -79,8 +96,8 @@ module sqb_plane_fetch
   logic [SEQ_W-1:0] next_pass_end;
   logic [SEQ_W-1:0] next_need_raw;
   logic next_done;
+  logic [SEQ_W-1:0] need_next;
   logic [SEQ_W-1:0] need_check;
-  logic [SEQ_W-1:0] need_tile;
   logic [COORD_W-1:0] tile_step;
 
   // Row read pipeline
@@ -151,7 +168,7 @@ module sqb_plane_fetch
   logic [SEQ_W-1:0] p6_need;
   logic [FETCH_WORDS*4-1:0][7:0] p6_bytes;
 
-  logic [RELEASE_DELAY-1:0][SEQ_W-1:0] release_pipe;
+  logic [RELEASE_DELAY-2:0][SEQ_W-1:0] release_pipe;
   logic [RELEASE_DELAY-1:0] release_all_pipe;
   logic [SEQ_W-1:0] release_now;
   logic [DIM_W-1:0] row_words;
@@ -179,9 +196,30 @@ module sqb_plane_fetch
     end
   end
 
+  // Register the layer constants, which cfg holds for the whole layer
+  assign first_raw  = SEQ_W'(cfg.k) - SEQ_W'(cfg.pad);
+  assign start_need = (first_raw < SEQ_W'(cfg.in_h)) ? first_raw : SEQ_W'(cfg.in_h);
+
+  always_ff @(posedge clk) begin
+    last_tile  <= (cfg.conv_w - DIM_W'(1)) >> $clog2(SEGS);
+    last_row   <= cfg.conv_h - DIM_W'(1);
+    last_pass  <= cfg.groups - GRP_W'(1);
+    first_need <= start_need;
+  end
+
+  // Precompute the next tile while the rows of this one are read
+  always_ff @(posedge clk) begin
+    tile_end <= (tile == last_tile);
+    row_end <= (oy == last_row);
+    pass_final <= (pass == last_pass);
+    step_need_raw <= need_raw + SEQ_W'(cfg.s);
+    wrap_need_raw <= pass_end + first_raw;
+    wrap_need <= pass_end + first_need;
+    wrap_pass_end <= pass_end + SEQ_W'(cfg.in_h);
+  end
+
   // Step to the next tile in issue order
   assign tile_step = (cfg.s == 2'd2) ? COORD_W'(2 * SEGS) : COORD_W'(SEGS);
-  assign last_tile = (cfg.conv_w - DIM_W'(1)) >> $clog2(SEGS);
   assign last_dy = (dy == cfg.k - 3'd1);
   assign go = (state == WALK_WAIT) && built && rows_ok && (held < HELD_W'(WIN_BUFFERS));
 
@@ -195,21 +233,21 @@ module sqb_plane_fetch
     next_pass_end = pass_end;
     next_need_raw = need_raw;
     next_done = 1'b0;
-    if (tile == last_tile) begin
+    if (tile_end) begin
       next_tile = '0;
       next_x0   = -COORD_W'(cfg.pad);
-      if (oy == cfg.conv_h - DIM_W'(1)) begin
+      if (row_end) begin
         next_oy = '0;
         next_iy0 = -COORD_W'(cfg.pad);
         next_pass = pass + GRP_W'(1);
         next_pass_base = pass_end;
-        next_pass_end = pass_end + SEQ_W'(cfg.in_h);
-        next_need_raw = pass_end + SEQ_W'(cfg.k) - SEQ_W'(cfg.pad);
-        next_done = (pass == cfg.groups - GRP_W'(1));
+        next_pass_end = wrap_pass_end;
+        next_need_raw = wrap_need_raw;
+        next_done = pass_final;
       end else begin
         next_oy = oy + DIM_W'(1);
         next_iy0 = iy0 + COORD_W'(cfg.s);
-        next_need_raw = need_raw + SEQ_W'(cfg.s);
+        next_need_raw = step_need_raw;
       end
     end
   end
@@ -225,6 +263,7 @@ module sqb_plane_fetch
       pass_base <= '0;
       pass_end <= '0;
       need_raw <= '0;
+      need_now <= '0;
       dy <= '0;
       write_buffer <= '0;
       walk_done <= 1'b0;
@@ -237,7 +276,8 @@ module sqb_plane_fetch
       x0 <= -COORD_W'(cfg.pad);
       pass_base <= '0;
       pass_end <= SEQ_W'(cfg.in_h);
-      need_raw <= SEQ_W'(cfg.k) - SEQ_W'(cfg.pad);
+      need_raw <= first_raw;
+      need_now <= start_need;
       dy <= '0;
       write_buffer <= '0;
       walk_done <= (cfg.mode != MODE_PLANE);
@@ -262,6 +302,7 @@ module sqb_plane_fetch
             pass_base <= next_pass_base;
             pass_end <= next_pass_end;
             need_raw <= next_need_raw;
+            need_now <= need_next;
             walk_done <= next_done;
             state <= next_done ? WALK_IDLE : WALK_WAIT;
           end
@@ -272,11 +313,21 @@ module sqb_plane_fetch
     end
   end
 
+  // Find the rows the next tile needs
+  // The value settles two cycles after the walker moves. It is first used in the last row cycle
+  // of the tile, which comes at least two cycles later because the kernel is 3 or 5.
+  always_ff @(posedge clk) begin
+    if (!tile_end) begin
+      need_next <= need_now;
+    end else if (row_end) begin
+      need_next <= wrap_need;
+    end else begin
+      need_next <= (step_need_raw < pass_end) ? step_need_raw : pass_end;
+    end
+  end
+
   // Check the rows of the tile being started or the one after it
-  assign need_check = (state == WALK_ROWS) ?
-      ((next_need_raw < next_pass_end) ? next_need_raw : next_pass_end) :
-      ((need_raw < pass_end) ? need_raw : pass_end);
-  assign need_tile = (need_raw < pass_end) ? need_raw : pass_end;
+  assign need_check = (state == WALK_ROWS) ? need_next : need_now;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || start) begin
@@ -312,7 +363,7 @@ module sqb_plane_fetch
     p1_iy <= iy0 + ((state == WALK_WAIT) ? '0 : COORD_W'(dy));
     p1_x0 <= x0;
     p1_pass_slot <= pass_base[4:0];
-    p1_need <= need_tile;
+    p1_need <= need_now;
   end
 
   // Find the ring slot and the words of the row
@@ -472,13 +523,14 @@ module sqb_plane_fetch
     if (!rst_n || flush || start) begin
       release_pipe <= '0;
       release_all_pipe <= '0;
+      release_limit <= (SEQ_W + 1)'(RING_SLOTS);
     end else begin
-      release_pipe <= {release_pipe[RELEASE_DELAY-2:0], release_now};
+      release_pipe <= {release_pipe[RELEASE_DELAY-3:0], release_now};
       release_all_pipe <= {release_all_pipe[RELEASE_DELAY-2:0], walk_done};
+      release_limit <= {1'b0, release_pipe[RELEASE_DELAY-2]} + (SEQ_W + 1)'(RING_SLOTS);
     end
   end
 
-  assign release_seq = release_pipe[RELEASE_DELAY-1];
   assign release_all = release_all_pipe[RELEASE_DELAY-1];
 
   assign busy = (state == WALK_ROWS) || p1_valid || p2_valid || p3_valid || p4_valid || p5_valid

@@ -53,7 +53,7 @@ module sqb_spad
   logic [WIN_COLS-1:0][7:0] row_bytes;
   logic tile_done;
   logic release_buffer;
-  logic [SEQ_W-1:0] release_seq;
+  logic [SEQ_W:0] release_limit;
   logic release_all;
   logic fetch_busy;
   logic plane_busy;
@@ -167,7 +167,7 @@ module sqb_spad
       .row_bytes     (row_bytes),
       .tile_done     (tile_done),
       .luma_rows     (layer.luma_rows),
-      .release_seq   (release_seq),
+      .release_limit (release_limit),
       .release_all   (release_all),
       .busy          (fetch_busy)
   );
@@ -198,27 +198,27 @@ module sqb_spad
   sqb_luma_fill #(
       .FILL_BEATS(FILL_BEATS)
   ) u_luma_fill (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (flush),
-      .start      (start),
-      .cfg        (cfg),
-      .job        (layer.job),
-      .release_seq(release_seq),
-      .release_all(release_all),
-      .req_valid  (luma_rd.req_valid),
-      .req_ready  (luma_rd.req_ready),
-      .req_addr   (luma_rd.req_addr),
-      .req_beats  (luma_rd.req_beats),
-      .rsp_valid  (luma_rd.rsp_valid),
-      .rsp_data   (luma_rd.rsp_data),
-      .write_valid(fill_valid),
-      .write_half (fill_half),
-      .write_line (fill_line),
-      .write_data (fill_data),
-      .write_grant(fill_grant),
-      .rows_done  (rows_done),
-      .busy       (fill_busy)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .start        (start),
+      .cfg          (cfg),
+      .job          (layer.job),
+      .release_limit(release_limit),
+      .release_all  (release_all),
+      .req_valid    (luma_rd.req_valid),
+      .req_ready    (luma_rd.req_ready),
+      .req_addr     (luma_rd.req_addr),
+      .req_beats    (luma_rd.req_beats),
+      .rsp_valid    (luma_rd.rsp_valid),
+      .rsp_data     (luma_rd.rsp_data),
+      .write_valid  (fill_valid),
+      .write_half   (fill_half),
+      .write_line   (fill_line),
+      .write_data   (fill_data),
+      .write_grant  (fill_grant),
+      .rows_done    (rows_done),
+      .busy         (fill_busy)
   );
 
   sqb_dst_port u_dst_port (

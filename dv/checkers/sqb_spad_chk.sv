@@ -19,6 +19,11 @@ module sqb_spad_chk
     input logic [FETCH_WORDS-1:0][LIN_W-1:0] fetch_linear,
     input logic plane_read,
     input logic [1:0] windows_ready,
+    input logic walk_go,
+    input logic [15:0] walk_need,
+    input logic [15:0] walk_need_raw,
+    input logic [15:0] walk_pass_end,
+    input logic req_valid,
     input logic rsp_valid,
     input logic fill_room,
     input logic [6:0] fill_credits,
@@ -67,6 +72,15 @@ module sqb_spad_chk
   // Check every plane finds its window complete
   a_window_ready :
   assert property (@(posedge clk) disable iff (!rst_n || flush) plane_read |-> windows_ready != '0);
+
+  // Check every tile starts on the rows it needs
+  a_walk_need :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      walk_go |-> walk_need == ((walk_need_raw < walk_pass_end) ? walk_need_raw : walk_pass_end));
+
+  // Check the luma request drops in the cycle after a flush starts
+  a_fill_flush_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !req_valid);
 
   // Check luma beats always find room
   a_fill_room :

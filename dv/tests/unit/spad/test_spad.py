@@ -13,7 +13,6 @@ LINE_W = 12
 WORD_BITS = 32
 GATHER_LAT = 8
 LUMA_RING_ROWS = 32
-LANES = 16
 MODE_BIN = 0
 MODE_PLANE = 1
 MASK32 = 0xFFFFFFFF
@@ -21,6 +20,14 @@ MASK32 = 0xFFFFFFFF
 
 def ceil_div(a, b):
     return -(-a // b)
+
+
+def read_build(dut):
+    """Take the vector and line widths of the build from the harness ports."""
+    global VEC_WORDS, SEGS, LINE_W
+    VEC_WORDS = len(dut.vec_data) // WORD_BITS
+    SEGS = VEC_WORDS
+    LINE_W = len(dut.dst_line) // SUB_BANKS
 
 
 def map_pitch(width, words, k_reader):
@@ -90,6 +97,7 @@ class Bench:
         self.dut = dut
         self.cycle = 0
         self.agents = []
+        read_build(dut)
 
     async def start(self):
         dut = self.dut
@@ -465,10 +473,13 @@ async def test_plane_rate(dut):
         results.append((k, s, width, pixels, vectors))
         dut._log.info(f"plane rate k {k} s {s} width {width}: {pixels:.3f} output pixels and "
                       f"{vectors:.3f} plane vectors per cycle per group")
+    # A tile of SEGS pixels takes eight plane vectors, so a narrower vector lowers the pixel floor
+    pixel_floor = 0.9 * SEGS / 8
     for k, s, width, pixels, vectors in results:
         assert vectors >= 0.9, f"plane vector rate {vectors:.3f} below 0.9 for k {k} s {s} width {width}"
         if ceil_div(width, s) % SEGS == 0:
-            assert pixels >= 0.9, f"plane pixel rate {pixels:.3f} below 0.9 for k {k} s {s} width {width}"
+            assert pixels >= pixel_floor, \
+                f"plane pixel rate {pixels:.3f} below {pixel_floor:.2f} for k {k} s {s} width {width}"
 
 
 @cocotb.test()
@@ -571,3 +582,49 @@ async def test_flush_mid_layer(dut):
     dut._log.info("plane layer after the flush: ok")
     await run_binary_case(bench, rng, 64, 3, 1, 5, 4)
     dut._log.info("binary layer after the flush: ok")
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """A reset during a plane layer with fills outstanding leaves the unit idle, and later layers run clean."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(51)
+    width, height = 45, 40
+    frame_base = 0x30000
+    memory = {frame_base + y * 96 + x: rng.getrandbits(8) for y in range(height) for x in range(width)}
+    luma = LumaMemory(memory, rng, latency=(20, 80))
+    issuer = PlaneIssuer(width, height, 5, 1, 2, rng)
+    bench.agents = [luma]
+    await start_layer(bench, layer_fields(MODE_PLANE, 5, 1, 32, width, height, 0, 1, groups=2),
+                      dict(job_frame_base=frame_base, job_line_stride=96))
+    bench.agents.append(issuer)
+
+    # Run until tiles are issued and several requests still owe beats
+    waited = 0
+    while issuer.index < 120 or len(luma.queue) < 3:
+        await bench.step()
+        waited += 1
+        assert waited < 20_000, "plane layer never reached mid traffic"
+    owed = sum(left for _, _, left in luma.queue)
+    dut._log.info(f"resetting after {issuer.index} plane issues with {len(luma.queue)} requests "
+                  f"and {owed} beats outstanding")
+
+    # Hold reset for four cycles, as the soft reset does, with the memory port quiet
+    bench.agents = []
+    await bench.step(dict(rst_n=0, issue_valid=0, luma_rsp_valid=0, luma_req_ready=0))
+    for _ in range(3):
+        await bench.step()
+    await bench.step(dict(rst_n=1))
+    for _ in range(2):
+        await bench.step()
+        assert bench.get("luma_req_valid") == 0, "luma request after reset"
+        assert bench.get("spad_idle") == 1, "spad_idle low after reset"
+        assert bench.get("luma_rows") == 0, "luma_rows kept across reset"
+        assert bench.get("vec_valid") == 0, "vector after reset"
+    dut._log.info("idle after reset")
+
+    await run_binary_case(bench, rng, 96, 3, 1, 6, 5)
+    dut._log.info("binary layer after the reset: ok")
+    await run_plane_case(bench, rng, 21, 9, 3, 1, 7)
+    dut._log.info("plane layer after the reset: ok")

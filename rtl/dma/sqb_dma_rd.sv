@@ -80,6 +80,8 @@ module sqb_dma_rd
   logic [CLIENTS-1:0][PAGE_W:0] split_page;
   logic [CLIENTS-1:0][BURST_W-1:0] split_burst;
   logic [CLIENTS-1:0] split_final;
+  logic [CLIENTS-1:0] split_wait;
+  logic [CLIENTS-1:0] pending;
   logic [CLIENTS-1:0] eligible;
   logic [CLIENTS-1:0] grant;
   logic issue_open;
@@ -175,7 +177,8 @@ module sqb_dma_rd
     logic [PAGE_W:0] next_page;
     logic [BURST_W-1:0] next_cap;
 
-    assign eligible[c] = split_valid[c] && !(JOB_CLIENTS[c] && flush);
+    assign pending[c] = split_valid[c] && !(JOB_CLIENTS[c] && flush);
+    assign eligible[c] = pending[c] && !split_wait[c];
     assign req_ready[c] = running && !quiesce && !split_valid[c] && !(JOB_CLIENTS[c] && flush);
     assign take = req_valid[c] && req_ready[c];
 
@@ -184,11 +187,11 @@ module sqb_dma_rd
     assign first_cap = (first_page < (PAGE_W + 1)'(MAX_BURST)) ? BURST_W'(first_page) :
         BURST_W'(MAX_BURST);
 
-    // Size the next burst from the one being granted, so the address add stays alone
+    // Step past the granted burst, and size the next one a cycle later from flops
     assign next_left = split_left[c] - REQ_BEATS_W'(split_burst[c]);
     assign next_page = (split_page[c] == (PAGE_W + 1)'(split_burst[c])) ? (PAGE_W + 1)'(PAGE_BEATS) :
         split_page[c] - (PAGE_W + 1)'(split_burst[c]);
-    assign next_cap = (next_page < (PAGE_W + 1)'(MAX_BURST)) ? BURST_W'(next_page) :
+    assign next_cap = (split_page[c] < (PAGE_W + 1)'(MAX_BURST)) ? BURST_W'(split_page[c]) :
         BURST_W'(MAX_BURST);
 
     always_ff @(posedge clk) begin
@@ -203,6 +206,16 @@ module sqb_dma_rd
       end
     end
 
+    // Hold the client out for one cycle after each burst while its next size settles. A
+    // waiting client still blocks lower ones, so the priority order of bursts is kept.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        split_wait[c] <= 1'b0;
+      end else begin
+        split_wait[c] <= grant[c] && !split_final[c];
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (take) begin
         split_addr[c] <= req_addr[c][AXI_AW-1:BEAT_SHIFT];
@@ -212,11 +225,13 @@ module sqb_dma_rd
             first_cap;
         split_final[c] <= (req_beats[c] <= REQ_BEATS_W'(first_cap));
       end else if (grant[c]) begin
-        split_addr[c]  <= split_addr[c] + BEAT_ADDR_W'(split_burst[c]);
-        split_left[c]  <= next_left;
-        split_page[c]  <= next_page;
-        split_burst[c] <= (next_left < REQ_BEATS_W'(next_cap)) ? BURST_W'(next_left) : next_cap;
-        split_final[c] <= (next_left <= REQ_BEATS_W'(next_cap));
+        split_addr[c] <= split_addr[c] + BEAT_ADDR_W'(split_burst[c]);
+        split_left[c] <= next_left;
+        split_page[c] <= next_page;
+      end else if (split_wait[c]) begin
+        split_burst[c] <= (split_left[c] < REQ_BEATS_W'(next_cap)) ? BURST_W'(split_left[c]) :
+            next_cap;
+        split_final[c] <= (split_left[c] <= REQ_BEATS_W'(next_cap));
       end
     end
   end
@@ -227,7 +242,7 @@ module sqb_dma_rd
   always_comb begin
     grant = '0;
     for (int c = 0; c < CLIENTS; c++) begin
-      if (eligible[c] && issue_open && !(|(eligible & CLIENTS'((1 << c) - 1)))) begin
+      if (eligible[c] && issue_open && !(|(pending & CLIENTS'((1 << c) - 1)))) begin
         grant[c] = 1'b1;
       end
     end

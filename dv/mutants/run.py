@@ -121,10 +121,10 @@ def run_test(copy, row, timeout):
     try:
         command, name = test_command(copy, row)
     except (OSError, KeyError, ValueError) as error:
-        return "no test", str(error)
+        return "no-test", str(error)
     for list_file in [copy / item for item in command if item.endswith(".f")]:
         if not list_file.exists():
-            return "no test", f"missing {list_file.relative_to(copy)}"
+            return "no-test", f"missing {list_file.relative_to(copy)}"
     build = copy / "build" / "sim" / "default" / name
     results = build / "results.xml"
     sim_log = build / "sim.log"
@@ -180,7 +180,7 @@ def run_row(row, baseline, timeout):
     start = time.time()
     base_result, base_seconds = baseline
     if base_result != "survived":
-        return row, "no test", f"the unmutated {row['suite']} test does not pass ({base_result})", 0.0
+        return row, "no-test", f"the unmutated {row['suite']} test does not pass ({base_result})", 0.0
     copy = make_copy(row["id"])
     note = apply_mutant(copy, row)
     if note is None:

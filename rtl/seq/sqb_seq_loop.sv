@@ -42,6 +42,7 @@ module sqb_seq_loop
   logic [DIM_W-1:0] oy_max;
   logic [GRP_W-1:0] group_max;
   logic [CREDIT_W-1:0] credit_need;
+  logic [CHUNK_W-1:0] credit_chunk;
   logic [DIM_W-1:0] row_limit;
   logic [1:0] stride;
   logic [1:0] pad;
@@ -89,12 +90,14 @@ module sqb_seq_loop
 
   assign weight_ok = slot_ok[slot];
   assign input_ok = spad_ready && (!is_plane || (row_need_valid && (luma_rows >= row_need)));
-  assign credit_ok = (chunk != '0) || (credits >= credit_need);
+  assign credit_ok = (chunk != credit_chunk) || (credits >= credit_need);
   assign bank_ok = !src_busy;
   assign fire = active && !stop && weight_ok && input_ok && credit_ok && bank_ok;
-  assign consume = fire && (chunk == '0);
+  assign consume = fire && (chunk == credit_chunk);
 
   // Latch layer limits
+  // A plane-mode tile takes its credits with its last plane, because its pixels reach
+  // post-processing only after that plane. Taking them earlier stalls on the longer round trip.
   always_ff @(posedge clk) begin
     if (layer_start) begin
       is_plane <= (cfg.mode == MODE_PLANE);
@@ -105,6 +108,7 @@ module sqb_seq_loop
       oy_max <= cfg.conv_h - 1'b1;
       group_max <= cfg.groups - 1'b1;
       credit_need <= (cfg.mode == MODE_PLANE) ? CREDIT_W'(SEGS) : CREDIT_W'(1);
+      credit_chunk <= (cfg.mode == MODE_PLANE) ? CHUNK_W'(PLANES - 1) : '0;
       row_limit <= cfg.in_h - 1'b1;
       stride <= cfg.s;
       pad <= cfg.pad;

@@ -100,6 +100,12 @@ SUITE = [
         "sources": ["dv/checkers/sqb_wbuf_chk.sv", "dv/checkers/sqb_wbuf_bind.sv",
                     "dv/tests/unit/wbuf/sqb_wbuf_tb.sv"],
     },
+    {
+        "name": "host",
+        "tests": "dv/tests/unit/host/test_host.py",
+        "top": "sqb_host_tb",
+        "filelists": ["dv/tests/unit/host/host_tb.f"],
+    },
 ] + [
     {
         "name": f"top_builds_{build}",

@@ -99,8 +99,9 @@ module sqb_host_regs
   localparam int unsigned DBG_LINE_W = 12;
   localparam int unsigned ERROR_SET_BIT = 31;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ENG_IDLE,
+    ENG_DECODE,
     ENG_TABLE,
     ENG_LAYER,
     ENG_DEBUG
@@ -116,6 +117,8 @@ module sqb_host_regs
   logic prefer_read;
   logic want_write;
   logic want_read;
+  logic choose_write;
+  logic choose_read;
   logic pick_write;
   logic pick_read;
   logic access_write;
@@ -157,10 +160,13 @@ module sqb_host_regs
   // Pick the next access, alternating when both wait
   assign want_write = aw_held && w_held && !s_axil_bvalid;
   assign want_read = ar_held && !s_axil_rvalid;
-  assign pick_write = (state == ENG_IDLE) && want_write && (!want_read || !prefer_read);
-  assign pick_read = (state == ENG_IDLE) && want_read && !pick_write;
-  assign addr = (state == ENG_IDLE) ? (pick_write ? aw_addr : ar_addr) :
-      (access_write ? aw_addr : ar_addr);
+  assign choose_write = (state == ENG_IDLE) && want_write && (!want_read || !prefer_read);
+  assign choose_read = (state == ENG_IDLE) && want_read && !choose_write;
+
+  // Decode from flops in the cycle after the choice, to keep the register enables short
+  assign pick_write = (state == ENG_DECODE) && access_write;
+  assign pick_read = (state == ENG_DECODE) && !access_write;
+  assign addr = access_write ? aw_addr : ar_addr;
   assign word_addr = {addr, 2'b00};
 
   // Decode windows
@@ -265,9 +271,18 @@ module sqb_host_regs
 
       case (state)
         ENG_IDLE: begin
-          if (pick_write) begin
-            prefer_read  <= 1'b1;
+          if (choose_write) begin
             access_write <= 1'b1;
+            state <= ENG_DECODE;
+          end else if (choose_read) begin
+            access_write <= 1'b0;
+            state <= ENG_DECODE;
+          end
+        end
+        ENG_DECODE: begin
+          state <= ENG_IDLE;
+          if (pick_write) begin
+            prefer_read <= 1'b1;
             if (is_opc || is_thr) begin
               state <= ENG_TABLE;
             end else begin
@@ -286,8 +301,7 @@ module sqb_host_regs
               end
             end
           end else if (pick_read) begin
-            prefer_read  <= 1'b0;
-            access_write <= 1'b0;
+            prefer_read <= 1'b0;
             if (is_opc || is_thr) begin
               state <= ENG_TABLE;
             end else if (is_layer) begin

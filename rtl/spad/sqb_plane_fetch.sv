@@ -132,7 +132,6 @@ module sqb_plane_fetch
   logic [1:0] p3_offset;
   logic signed [COORD_W-1:0] p3_col_end;
   logic signed [COORD_W-1:0] p3_col_start;
-  logic [SEQ_W-1:0] p3_need;
 
   logic p4_valid;
   logic p4_last;
@@ -143,7 +142,6 @@ module sqb_plane_fetch
   logic [1:0] p4_offset;
   logic signed [COORD_W-1:0] p4_col_end;
   logic signed [COORD_W-1:0] p4_col_start;
-  logic [SEQ_W-1:0] p4_need;
   logic [FETCH_WORDS-1:0][LIN_W-1:0] p3_linear;
 
   logic p5_valid;
@@ -155,7 +153,6 @@ module sqb_plane_fetch
   logic [1:0] p5_offset;
   logic signed [COORD_W-1:0] p5_col_end;
   logic signed [COORD_W-1:0] p5_col_start;
-  logic [SEQ_W-1:0] p5_need;
 
   logic p6_valid;
   logic p6_last;
@@ -165,7 +162,6 @@ module sqb_plane_fetch
   logic [1:0] p6_offset;
   logic signed [COORD_W-1:0] p6_col_end;
   logic signed [COORD_W-1:0] p6_col_start;
-  logic [SEQ_W-1:0] p6_need;
   logic [FETCH_WORDS*4-1:0][7:0] p6_bytes;
 
   logic [RELEASE_DELAY-2:0][SEQ_W-1:0] release_pipe;
@@ -390,7 +386,6 @@ module sqb_plane_fetch
     p3_offset <= p2_offset;
     p3_col_start <= p2_col_start;
     p3_col_end <= p2_col_end;
-    p3_need <= p2_need;
     for (int w = 0; w < FETCH_WORDS; w++) begin
       p3_word[w] <= LIN_W'(p2_word + COORD_W'(w));
       p3_word_ok[w] <= p2_row_in && (p2_word + COORD_W'(w) >= 0)
@@ -438,7 +433,6 @@ module sqb_plane_fetch
     p4_offset <= p3_offset;
     p4_col_start <= p3_col_start;
     p4_col_end <= p3_col_end;
-    p4_need <= p3_need;
     p4_word_ok <= p3_word_ok;
     for (int w = 0; w < FETCH_WORDS; w++) begin
       p4_sub_bank[w] <= p3_linear[w][2:0];
@@ -453,7 +447,6 @@ module sqb_plane_fetch
     p5_offset <= p4_offset;
     p5_col_start <= p4_col_start;
     p5_col_end <= p4_col_end;
-    p5_need <= p4_need;
     p5_word_ok <= p4_word_ok;
     p5_sub_bank <= p4_sub_bank;
   end
@@ -466,7 +459,6 @@ module sqb_plane_fetch
     p6_offset <= p5_offset;
     p6_col_start <= p5_col_start;
     p6_col_end <= p5_col_end;
-    p6_need <= p5_need;
     for (int w = 0; w < FETCH_WORDS; w++) begin
       p6_words[w] <= p5_word_ok[w] ? read_data[p5_sub_bank[w]] : '0;
     end
@@ -508,11 +500,14 @@ module sqb_plane_fetch
     end
   end
 
+  // Report the rows of a tile once its last row read is under way
+  // The count moves four cycles before the window is complete. An issue that sees it reaches the
+  // window read six cycles later, after the last row is stored, and the row start no longer waits.
   always_ff @(posedge clk) begin
     if (!rst_n || flush || start) begin
       luma_rows <= '0;
-    end else if (p6_valid && p6_last) begin
-      luma_rows <= p6_need;
+    end else if (p2_valid && p2_last) begin
+      luma_rows <= p2_need;
     end
   end
 

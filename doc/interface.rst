@@ -677,10 +677,10 @@ its map. A rejected layer writes nothing.
        with the pitch ``P`` of the output map.
 
 The pitch of a layer's output depends on the kernel of the next entry, so the
-bank-fit check of an entry reads the k field of the entry after it. If that
-next entry is itself invalid, the block may report either the bank-fit
-failure of the first entry or the failure of the next one, and a test must
-accept both.
+bank-fit check of an entry reads the raw k field of the entry after it (1
+when the entry itself has last set), whatever the other fields of that entry
+hold. An entry is always checked before the entry after it, so its own
+bank-fit failure is reported even when the next entry is invalid too.
 
 Job descriptor
 --------------

@@ -106,6 +106,16 @@ SUITE = [
         "top": "sqb_host_tb",
         "filelists": ["dv/tests/unit/host/host_tb.f"],
     },
+    {
+        "name": "top_frame",
+        "tests": "dv/tests/top/test_frame.py",
+        "top": "sqb_top",
+        "filelists": DEFAULT,
+        "sources": CHECKERS,
+        "env": ["SQB_LONG=1"],
+        "tier": "long",
+        "timeout": 3000,
+    },
 ] + [
     {
         "name": f"top_builds_{build}",

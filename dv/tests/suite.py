@@ -48,6 +48,7 @@ SUITE = [
         "top": "sqb_top",
         "filelists": DEFAULT,
         "sources": CHECKERS,
+        "random_init": "sqb_top",
     },
     {
         "name": "top_compute",
@@ -55,6 +56,7 @@ SUITE = [
         "top": "sqb_top",
         "filelists": DEFAULT,
         "sources": CHECKERS,
+        "random_init": "sqb_top",
     },
     {
         "name": "top_corners",
@@ -62,6 +64,7 @@ SUITE = [
         "top": "sqb_top",
         "filelists": DEFAULT,
         "sources": CHECKERS,
+        "random_init": "sqb_top",
     },
     {
         "name": "top_perf",
@@ -76,7 +79,7 @@ SUITE = [
         "top": "sqb_top",
         "filelists": DEFAULT,
         "sources": CHECKERS,
-        "env": ["SQB_LONG=1", "COCOTB_TEST_FILTER=mac_efficiency_3x3_256|bank_fit_passes_with_next_kernel_1"],
+        "env": ["SQB_LONG=1", "COCOTB_TEST_FILTER=mac_efficiency_3x3_256"],
     },
     {
         "name": "seq",
@@ -115,6 +118,14 @@ SUITE = [
         "env": ["SQB_LONG=1"],
         "tier": "long",
         "timeout": 3000,
+    },
+    {
+        "name": "top_bankfit",
+        "tests": "dv/tests/top/test_corners.py",
+        "top": "sqb_top",
+        "filelists": DEFAULT,
+        "sources": CHECKERS,
+        "env": ["SQB_LONG=1", "COCOTB_TEST_FILTER=bank_fit_passes_with_next_kernel_1"],
     },
 ] + [
     {

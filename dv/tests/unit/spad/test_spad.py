@@ -133,6 +133,23 @@ class Bench:
         return int(getattr(self.dut, name).value)
 
 
+class Watchdog:
+    """Cycle budget of one wait, so that a stuck unit fails the test instead of hanging it."""
+
+    FACTOR = 20
+
+    def __init__(self, bench, expected, what):
+        self.bench = bench
+        self.what = what
+        self.expected = expected
+        self.deadline = bench.cycle + self.FACTOR * expected
+
+    def check(self):
+        assert self.bench.cycle <= self.deadline, (
+            f"{self.what} not done after {self.FACTOR * self.expected} cycles "
+            f"({self.FACTOR} times the expected {self.expected})")
+
+
 class DebugPort:
     """Physical-address debug accesses, one per cycle."""
 
@@ -152,7 +169,9 @@ class DebugPort:
         results = []
         pending = list(places)
         issued = 0
+        watchdog = Watchdog(bench, len(places) + 4, "debug reads")
         while len(results) < len(places):
+            watchdog.check()
             drives = dict(dbg_req=0, dbg_write=0)
             if issued < len(pending):
                 bank, line, sub_bank = pending[issued]
@@ -259,7 +278,9 @@ async def run_binary_case(bench, rng, cin, k, s, width, height, gap_rate=0.2):
     issued = {}
     seen = 0
     index = 0
+    watchdog = Watchdog(bench, int(len(commands) / (1 - gap_rate)) + GATHER_LAT, "binary layer")
     while seen < len(commands):
+        watchdog.check()
         drives = dict(issue_valid=0)
         if index < len(commands) and rng.random() >= gap_rate:
             ox, oy, c = commands[index]
@@ -284,7 +305,6 @@ async def run_binary_case(bench, rng, cin, k, s, width, height, gap_rate=0.2):
                     assert (got_data >> (32 * w)) & MASK32 == (data >> (32 * w)) & MASK32, \
                         f"cin {cin} k {k} s {s} pixel ({ox},{oy}) chunk {c} word {w}"
             seen += 1
-        assert bench.cycle < 10_000_000
     for _ in range(3):
         await bench.step()
     assert bench.get("spad_idle") == 1, "spad_idle low after the last vector"
@@ -401,7 +421,13 @@ async def run_plane_case(bench, rng, width, height, k, s, base_offset, groups=2,
     bench.agents.append(issuer)
     total = len(issuer.commands)
     seen = 0
+
+    # Budget each luma row a full memory latency plus its beats at half a beat per cycle
+    row_beats = ceil_div(width + 15, 16)
+    row_cycles = latency[1] + 2 * row_beats
+    watchdog = Watchdog(bench, total + groups * height * row_cycles, "plane layer")
     while seen < total:
+        watchdog.check()
         await bench.step()
         if bench.get("vec_valid"):
             origin = bench.cycle - GATHER_LAT
@@ -421,7 +447,6 @@ async def run_plane_case(bench, rng, width, height, k, s, base_offset, groups=2,
                 assert count == bin(expected[i]).count("1"), f"ones[{i}] {count}"
             assert bench.get("vec_live") == (1 << VEC_WORDS) - 1
             seen += 1
-        assert bench.cycle < 5_000_000, "plane layer did not finish"
     bench.agents = []
     for _ in range(4):
         await bench.step(dict(issue_valid=0, luma_rsp_valid=0))
@@ -628,3 +653,42 @@ async def test_reset_mid_traffic(dut):
     dut._log.info("binary layer after the reset: ok")
     await run_plane_case(bench, rng, 21, 9, 3, 1, 7)
     dut._log.info("plane layer after the reset: ok")
+
+
+async def expect_no_vector(bench, cycles, what):
+    for _ in range(cycles):
+        await bench.step()
+        assert bench.get("vec_valid") == 0, f"vector at cycle {bench.cycle} from an issue {what}"
+
+
+@cocotb.test()
+async def test_issue_in_reset_and_flush(dut):
+    """An issue offered during the last reset cycles or in a one-cycle flush yields no vector."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(61)
+    cin, k, s, width, height = 64, 3, 1, 6, 5
+    words = cin // 32
+    pitch = map_pitch(width, words, k)
+    fields = layer_fields(MODE_BIN, k, s, cin, width, height, pitch, 0)
+    command = dict(issue_ox=2, issue_oy=1, issue_chunk=0, issue_first=1, issue_last=0)
+
+    # Offer an issue in the single flush cycle of a running binary layer
+    await start_layer(bench, fields)
+    await bench.step(dict(issue_valid=1, flush=1, **command))
+    await bench.step(dict(issue_valid=0, flush=0))
+    await expect_no_vector(bench, 2 * GATHER_LAT, "in a flush cycle")
+    dut._log.info("issue in a flush cycle dropped")
+
+    # Hold an issue through the last four reset cycles
+    await start_layer(bench, fields)
+    await bench.step(dict(rst_n=0, issue_valid=1, **command))
+    for _ in range(3):
+        await bench.step()
+    await bench.step(dict(rst_n=1, issue_valid=0))
+    await expect_no_vector(bench, 2 * GATHER_LAT, "during reset")
+    dut._log.info("issue during reset dropped")
+
+    # Check the unit still gathers correctly after both
+    await run_binary_case(bench, rng, cin, k, s, width, height)
+    dut._log.info("binary layer after the dropped issues: ok")

@@ -91,6 +91,7 @@ module sqb_seq_tb
     input logic [9:0] load_delay,
     input logic [9:0] thr_delay,
     input logic post_hold,
+    input logic [6:0] thr_release_lag,
     input logic [10:0] cand_count,
     input logic cand_trunc,
 
@@ -133,6 +134,8 @@ module sqb_seq_tb
   localparam int unsigned WBUF_RELEASE = GATHER_LAT;
   localparam int unsigned POST_RELEASE = GATHER_LAT + 8;
   localparam int unsigned DRAIN_LAT = GATHER_LAT + 6;
+  localparam int unsigned LAG_MAX = 127;
+  localparam int unsigned RELEASE_DEPTH = POST_RELEASE + LAG_MAX;
 
   sqb_job_if job_bus ();
   sqb_ctrl_if ctrl_bus ();
@@ -332,6 +335,8 @@ module sqb_seq_tb
   end
 
   logic line_busy;
+  logic thr_owed;
+
   always_comb begin
     line_busy = 1'b0;
     for (int i = 0; i < DELAY_MAX; i++) begin
@@ -341,7 +346,8 @@ module sqb_seq_tb
 
   assign layer_bus.spad_idle  = (recent == '0);
   assign layer_bus.array_idle = (recent == '0);
-  assign layer_bus.post_idle  = (recent == '0) && !line_busy && (credits_owed == '0) && !post_hold;
+  assign layer_bus.post_idle  = (recent == '0) && !line_busy && (credits_owed == '0) && !post_hold &&
+      !thr_owed;
   assign layer_bus.cand_count = cand_count;
   assign layer_bus.cand_trunc = cand_trunc;
 
@@ -395,24 +401,35 @@ module sqb_seq_tb
   assign layer_bus.wbuf_idle = !weight_busy;
   assign layer_bus.dma_idle  = !weight_busy;
 
-  // Releases trail the group's last vector
-  logic [POST_RELEASE:0] release_line;
-  logic [POST_RELEASE:0] release_slot;
+  // Releases trail the group's last vector, the threshold release by a further lag
+  logic [RELEASE_DEPTH:0] release_line;
+  logic [RELEASE_DEPTH:0] release_slot;
+  int unsigned thr_tap;
 
   always_ff @(posedge clk) begin
     if (!rst_n || layer_bus.flush) begin
       release_line <= '0;
     end else begin
-      release_line <= {release_line[POST_RELEASE-1:0], issue_bus.valid && issue_bus.cmd.group_last};
+      release_line <= {release_line[RELEASE_DEPTH-1:0], issue_bus.valid && issue_bus.cmd.group_last};
     end
-    release_slot <= {release_slot[POST_RELEASE-1:0], issue_bus.cmd.slot};
+    release_slot <= {release_slot[RELEASE_DEPTH-1:0], issue_bus.cmd.slot};
   end
+
+  assign thr_tap = POST_RELEASE + int'(thr_release_lag);
 
   always_comb begin
     wload_bus.released = '0;
     tload_bus.released = '0;
     if (release_line[WBUF_RELEASE]) wload_bus.released[release_slot[WBUF_RELEASE]] = 1'b1;
-    if (release_line[POST_RELEASE]) tload_bus.released[release_slot[POST_RELEASE]] = 1'b1;
+    if (release_line[thr_tap]) tload_bus.released[release_slot[thr_tap]] = 1'b1;
+  end
+
+  // Post stays busy until it has released the thresholds of its last group
+  always_comb begin
+    thr_owed = 1'b0;
+    for (int i = 0; i <= RELEASE_DEPTH; i++) begin
+      if (release_line[i] && i < int'(thr_tap)) thr_owed = 1'b1;
+    end
   end
 
   assign wload_valid = wload_bus.valid;

@@ -11,6 +11,12 @@ CFG_FIELDS = ["mode", "index", "k", "s", "pool", "cin", "cout", "gin", "gout", "
               "chunks", "src", "dst", "in_w", "in_h", "in_pitch", "conv_w", "conv_h", "out_w",
               "out_h", "out_pitch", "ring_pitch", "wt_addr", "thr", "last"]
 WT_BASE = 0x4000_0000
+WATCHDOG = 20
+JOB_CYCLES = 1000
+LAYER_CYCLES = 100
+# The harness already holds the threshold release 8 cycles behind the weights, so 42 more
+# puts it 50 behind
+THR_LAG = 42
 
 
 class Bench:
@@ -32,6 +38,7 @@ class Bench:
         self.job_starts = 0
         self.stalls = [0, 0, 0, 0]
         self.luma_violations = []
+        self.releases = []
         self.table = {}
 
     async def start(self):
@@ -43,8 +50,8 @@ class Bench:
             job_table_start=0, job_frame_start=1, job_scale=0, job_cand_base=0, evt_ready=1,
             evt_space=1, enable=1, abort=0, quiesce=0, wt_base=WT_BASE, frame_open=0,
             spad_delay=2, luma_rows=0xFFFF, credit_delay=6, credit_hold=0, load_delay=4,
-            thr_delay=3, post_hold=0, cand_count=0, cand_trunc=0, err_valid=0, err_client=0,
-            err_resp=0)
+            thr_delay=3, post_hold=0, thr_release_lag=0, cand_count=0, cand_trunc=0, err_valid=0,
+            err_client=0, err_resp=0)
         for name, value in defaults.items():
             getattr(dut, name).value = value
         await ClockCycles(dut.clk, 4)
@@ -85,6 +92,11 @@ class Bench:
             if int(dut.tload_valid.value) and int(dut.tload_ready.value):
                 self.tloads.append((self.cycle, int(dut.tload_slot.value),
                                     int(dut.tload_thr.value)))
+            for kind, name in (("weight", "wload_released"), ("thr", "tload_released")):
+                pulses = int(getattr(dut, name).value)
+                for slot in range(2):
+                    if (pulses >> slot) & 1:
+                        self.releases.append((self.cycle, kind, slot))
             if int(dut.perf_gap_valid.value):
                 self.gaps.append(int(dut.perf_gap.value))
             if int(dut.perf_layer_end.value):
@@ -99,7 +111,7 @@ class Bench:
                 self.stalls[cause] += (stall >> cause) & 1
 
     async def post_job(self, index=0, width=8, height=8, table_start=0, frame_start=1,
-                       read_err=0, resp=0, fault=0, wait=True):
+                       read_err=0, resp=0, fault=0, wait=True, expected=JOB_CYCLES):
         dut = self.dut
         dut.job_index.value = index
         dut.job_width.value = width
@@ -110,26 +122,38 @@ class Bench:
         dut.job_resp.value = resp
         dut.job_fault.value = fault
         dut.job_valid.value = 1
-        while True:
+        for _ in range(WATCHDOG * JOB_CYCLES):
             await ReadOnly()
             ready = int(dut.job_ready.value)
             await RisingEdge(dut.clk)
             if ready:
                 break
+        else:
+            raise AssertionError(f"job {index} not accepted within {WATCHDOG * JOB_CYCLES} cycles")
         dut.job_valid.value = 0
         if frame_start and not read_err and not fault:
             dut.frame_open.value = 1
         if wait:
-            return await self.wait_event()
+            return await self.wait_event(expected)
         return None
 
-    async def wait_event(self, limit=200_000):
+    async def wait_event(self, expected=JOB_CYCLES):
         count = len(self.events)
-        for _ in range(limit):
+        for _ in range(WATCHDOG * expected):
             await RisingEdge(self.dut.clk)
             if len(self.events) > count:
                 return self.events[count][1]
-        raise AssertionError("no event within the cycle limit")
+        raise AssertionError(f"no event within {WATCHDOG * expected} cycles "
+                             f"({WATCHDOG} times the expected {expected})")
+
+    async def wait_until(self, condition, what, expected=JOB_CYCLES):
+        """Wait for a condition, checked after each clock edge, within the cycle budget."""
+        for _ in range(WATCHDOG * expected):
+            if condition():
+                return
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"{what} not seen within {WATCHDOG * expected} cycles "
+                             f"({WATCHDOG} times the expected {expected})")
 
     async def idle(self, cycles=5):
         await ClockCycles(self.dut.clk, cycles)
@@ -164,6 +188,29 @@ def check_loads(bench, layers, first=0):
     assert slots == [n % 2 for n in range(len(slots))], "load slots do not alternate"
 
 
+def check_slot_reuse(bench):
+    """No load targets a slot before both releases of the group that last held it."""
+    loads = sorted([(cycle, "weight", slot) for cycle, slot, _, _ in bench.wloads] +
+                   [(cycle, "thr", slot) for cycle, slot, _ in bench.tloads])
+    held = {("weight", 0): 0, ("weight", 1): 0, ("thr", 0): 0, ("thr", 1): 0}
+    waits = []
+    for cycle, kind, slot in loads:
+        owed = held[(kind, slot)]
+        latest = None
+        for release in ("weight", "thr"):
+            seen = [when for when, what, where in bench.releases
+                    if what == release and where == slot and when <= cycle]
+            assert len(seen) >= owed, (
+                f"{kind} load into slot {slot} at cycle {cycle} before the {release} release "
+                f"of its previous group ({len(seen)} of {owed} seen)")
+            if owed:
+                latest = max(latest or 0, seen[owed - 1])
+        if owed:
+            waits.append(cycle - latest)
+        held[(kind, slot)] += 1
+    return waits
+
+
 async def run_network(dut, entries, width, height, start=0, index=3):
     bench = Bench(dut)
     await bench.start()
@@ -172,7 +219,9 @@ async def run_network(dut, entries, width, height, start=0, index=3):
     assert rejection is None
     dut._log.info("running %d layers, %d issues expected", len(layers),
                   len(model.issue_stream(layers)))
-    data = await bench.post_job(index=index, width=width, height=height, table_start=start)
+    expected = len(model.issue_stream(layers)) + LAYER_CYCLES * len(layers)
+    data = await bench.post_job(index=index, width=width, height=height, table_start=start,
+                                expected=expected)
     assert data == model.evt_done(index, 0, 0), f"event {data:#x}"
     check_layers(bench, layers)
     check_stream(bench, layers)
@@ -242,7 +291,9 @@ async def luma_gate(dut):
     layers, _ = model.decode(bench.table, 0, 17, 9, WT_BASE)
     cocotb.start_soon(bench.post_job(width=17, height=9, wait=False))
     rows = 0
+    expected_rows = layers[0]["groups"] * layers[0]["in_h"]
     while not bench.events:
+        assert rows < WATCHDOG * expected_rows, f"no event after {rows} luma rows"
         await ClockCycles(dut.clk, 40)
         rows += 1
         dut.luma_rows.value = rows
@@ -350,8 +401,7 @@ async def bank_fit_looks_two_ahead(dut):
     await bench.write_table(0, [first, entry(OP_BIN, k=1, cin=64, cout=32, src=1, dst=0,
                                              last=1)])
     await bench.post_job(index=2, width=160, height=101, wait=False)
-    while not bench.layers:
-        await RisingEdge(dut.clk)
+    await bench.wait_until(lambda: bench.layers, "first layer start")
     cfg = bench.layers[0][1]
     assert cfg["out_pitch"] == 322, f"pitch {cfg['out_pitch']}"
     assert cfg["out_h"] * cfg["out_pitch"] == 32522
@@ -396,7 +446,9 @@ async def layer_gap(dut):
     dut.load_delay.value = 0
     dut.thr_delay.value = 0
     await bench.write_table(0, entries)
-    await bench.post_job(width=10, height=10)
+    layers, _ = model.decode(bench.table, 0, 10, 10, WT_BASE)
+    await bench.post_job(width=10, height=10,
+                         expected=len(model.issue_stream(layers)) + LAYER_CYCLES * len(layers))
     lasts = [cycle for cycle, command, _ in bench.issues if command[8]]
     firsts = [bench.issues[0][0]] + [bench.issues[n + 1][0] for n, (_, command, _) in
                                      enumerate(bench.issues[:-1]) if command[8]]
@@ -456,8 +508,8 @@ async def abort_points(dut):
     await bench.write_table(20, [entry(OP_BIN, k=1, cin=32, cout=32, src=0, dst=1, last=1)])
     dut.post_hold.value = 1
     await bench.post_job(index=50, width=4, height=4, table_start=20, wait=False)
-    while not any(command[8] for _, command, _ in bench.issues[-1:]):
-        await RisingEdge(dut.clk)
+    await bench.wait_until(lambda: any(command[8] for _, command, _ in bench.issues[-1:]),
+                           "last issue of the layer")
     await ClockCycles(dut.clk, 30)
     assert len(bench.events) == events, "done before post was idle"
     await pulse(dut, "abort")
@@ -474,8 +526,7 @@ async def abort_on_handover(dut):
     await bench.write_table(20, [entry(OP_BIN, k=1, cin=32, cout=32, src=0, dst=1, last=1)])
     dut.evt_ready.value = 0
     await bench.post_job(index=5, width=4, height=4, table_start=20, wait=False)
-    while not int(dut.evt_valid.value):
-        await RisingEdge(dut.clk)
+    await bench.wait_until(lambda: int(dut.evt_valid.value), "event offer")
     await ClockCycles(dut.clk, 3)
     dut.evt_ready.value = 1
     dut.abort.value = 1
@@ -530,8 +581,7 @@ async def abort_on_error_handover(dut):
     dut.err_client.value = model.CL_CAND
     dut.err_resp.value = 3
     await pulse(dut, "err_valid")
-    while not int(dut.evt_valid.value):
-        await RisingEdge(dut.clk)
+    await bench.wait_until(lambda: int(dut.evt_valid.value), "event offer")
     dut.evt_ready.value = 1
     await pulse(dut, "abort")
     await bench.idle(5)
@@ -602,3 +652,43 @@ async def quiesce_aborts(dut):
     dut.quiesce.value = 0
     await bench.wait_event()
     dut._log.info("quiesce aborted the job and held the next one")
+
+
+@cocotb.test()
+async def slot_waits_for_both_releases(dut):
+    """With post releasing thresholds 50 cycles after the weights, no slot is reloaded early."""
+    entries = [
+        entry(OP_BIN, k=1, s=1, cin=32, cout=128, src=0, dst=1, wt=0x200, thr=0),
+        entry(OP_BIN, k=1, s=1, cin=128, cout=64, src=1, dst=0, wt=0x400, thr=128, last=1),
+    ]
+    bench = Bench(dut)
+    await bench.start()
+    dut.thr_release_lag.value = THR_LAG
+    await bench.write_table(0, entries)
+    layers, rejection = model.decode(bench.table, 0, 4, 4, WT_BASE)
+    assert rejection is None
+    groups = sum(layer["groups"] for layer in layers)
+    assert layers[0]["groups"] >= 4
+
+    # Allow every group to wait out the late release, and check the loads even if the job hangs
+    expected = len(model.issue_stream(layers)) + LAYER_CYCLES * len(layers) + groups * THR_LAG
+    try:
+        data = await bench.post_job(index=4, width=4, height=4, expected=expected)
+    finally:
+        waits = check_slot_reuse(bench)
+    assert data == model.evt_done(4, 0, 0), f"event {data:#x}"
+    check_layers(bench, layers)
+    check_stream(bench, layers)
+    check_loads(bench, layers)
+
+    # Check the threshold releases really trail the weight releases
+    weight = [cycle for cycle, kind, _ in bench.releases if kind == "weight"]
+    thr = [cycle for cycle, kind, _ in bench.releases if kind == "thr"]
+    assert len(weight) == len(thr) == groups, f"{len(weight)} and {len(thr)} releases, {groups} groups"
+    spread = [b - a for a, b in zip(weight, thr)]
+    assert min(spread) >= 50, f"threshold releases only {min(spread)} cycles after the weights"
+
+    # Check every slot was reloaded, each time after both releases
+    assert len(waits) == 2 * (groups - 2), f"{len(waits)} slot reloads"
+    dut._log.info("%d groups, %d slot reloads, each %d to %d cycles after the later release",
+                  groups, len(waits), min(waits), max(waits))

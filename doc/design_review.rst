@@ -9,11 +9,11 @@ plan found five more cases (DR-17 to DR-21).
 
 Severity is serious where the case gives wrong results, loses or duplicates
 data or hangs the block, and minor where it costs performance, test time or
-a check that should have been there. The last column names the test that
-covers the case, by its path under ``dv/tests`` and its test function.
-Planned means that the test does not exist yet, and the known issues list
-those cases. The top-level tests named here exist, but they run only once
-every unit is in the top level.
+a check that should have been there. The last column names the tests that
+cover the case, by their path under ``dv/tests`` and their test function,
+and the assertions by their checker module under ``dv/checkers``. Every
+test named here runs in ``make test`` except ``top/test_frame.py``, which
+runs in ``make test-all``. Where nothing covers a case, the column says so.
 
 Findings
 --------
@@ -36,7 +36,9 @@ Findings
      - The live-word mask gates the XNOR result in the first array stage.
        Plane mode keeps zeroed activations, because it uses AND.
      - ``unit/array/test_array.py`` ``binary_back_to_back``,
-       ``top/test_compute.py`` ``conv_bin_shapes`` (3x3 on 32 channels)
+       ``top/test_compute.py`` ``conv_bin_shapes`` (3x3 on 32 channels),
+       ``top/test_corners.py`` ``k3_on_32_channels``. The accumulator
+       bound is asserted in ``sqb_array_chk``.
    * - DR-2
      - The pitch of layer n's output depends on layer n+1's kernel, and the
        bank-fit check of layer n+1 depends on layer n+2's kernel. A 160x101
@@ -47,8 +49,11 @@ Findings
      - The sequencer reads entries t and t+1 and the kernel and last flag
        of t+2 before a job's first issue, and entry n+1 with the kernel and
        last flag of n+2 while layer n runs.
-     - Model: ``model/test_model_rules.py``
-       ``test_bank_fit_depends_on_the_next_kernel``. RTL: planned
+     - ``model/test_model_rules.py``
+       ``test_bank_fit_depends_on_the_next_kernel``,
+       ``unit/seq/test_seq.py`` ``bank_fit_looks_two_ahead``,
+       ``top/test_corners.py`` ``bank_fit_reads_next_kernel`` and
+       ``bank_fit_passes_with_next_kernel_1``
    * - DR-3
      - In the 128-bit build a 3x3, 256-channel group has 18 chunks, but a
        weight buffer half had 16 rows. Chunks 16 and 17 overwrote chunks 0
@@ -57,7 +62,10 @@ Findings
      - A half has ``4096/VEC_BITS`` rows (32 at 128 bits), and a group with
        more chunks than rows is rejected. The plane-mode target applies to
        the default build only.
-     - planned
+     - ``top/test_builds.py`` ``binary_layers`` on the 128-bit build (3x3
+       on 256 channels, 18 chunks in a 32-row half). Nothing tests the
+       rejection, because the window limit is reached first in every
+       supported build.
    * - DR-4
      - Ring of 8 with consumer 3 and producer 4. The prefetch read slot 4,
        which still held the previous lap's descriptor, before firmware had
@@ -77,7 +85,9 @@ Findings
        the look-ahead context, frees both halves and clears the bank flags
        before the event. Every job starts with both halves free and no bank
        flagged.
-     - planned
+     - ``top/test_corners.py`` ``weight_slverr_then_abort``,
+       ``unit/seq/test_seq.py`` ``error_teardown_and_halt``. The clean
+       state at job start is asserted in ``sqb_seq_chk``.
    * - DR-6
      - An abort while job 3's event slot read or descriptor 5's read is
        outstanding. Draining the whole DMA discarded that data, so the
@@ -89,7 +99,8 @@ Findings
        event transfers complete normally, and a prefetched descriptor's
        error is held until that job becomes current.
      - ``unit/dma/test_dma.py`` ``flush_in_flight``,
-       ``unit/host/test_host.py`` ``test_held_descriptor_error``
+       ``unit/host/test_host.py`` ``test_held_descriptor_error``,
+       ``top/test_corners.py`` ``abort_with_failed_prefetch``
    * - DR-7
      - A SLVERR on an event write stopped the writer while the engine went
        idle. An abort while idle does nothing, so only a reset recovered,
@@ -110,7 +121,8 @@ Findings
      - serious
      - A 32-row ring in the idle bank, the next group's first rows fetched
        before the current group ends, and a sizing rule for the ring.
-     - planned
+     - ``top/test_perf.py`` ``plane_rate_width_160``,
+       ``unit/spad/test_spad.py`` ``test_plane_rate``
    * - DR-9
      - Rows padded to eight words put all five window rows on the same
        sub-banks, so the luma fill and the gather fought for the ports. At
@@ -118,7 +130,8 @@ Findings
      - minor
      - Ring row pitch of ``8n+4`` words, one burst of fill buffering and
        gather priority on the ports.
-     - planned
+     - ``top/test_perf.py`` ``plane_rate_reference_first_layer`` (width
+       640)
    * - DR-10
      - The example network has a CONV_BIN layer with cout 64 followed by
        SCORE with cin 256. Nothing caught it, and SCORE read a two-word map
@@ -126,15 +139,20 @@ Findings
      - minor
      - A layer whose cin differs from the previous layer's cout is
        rejected (CIN_CHAIN).
-     - Model: ``model/test_model_rules.py``
-       ``test_later_layer_rejections``. RTL: planned
+     - ``model/test_model_rules.py`` ``test_later_layer_rejections``,
+       ``unit/seq/test_seq.py`` ``rejections``, ``top/test_corners.py``
+       ``layer_rejects`` (``cin_chain``)
    * - DR-11
      - At 32 lanes a SCORE record with 32 channels did not fit 64 bytes, and
        a 48-byte record could cross a 4 KiB boundary.
      - minor
      - Records are 64 bytes with a 64-byte aligned base, and SCORE cout is
        at most 16.
-     - planned
+     - ``top/test_builds.py`` ``score_candidates`` on the 32-lane build
+       (16 channels), ``top/test_host.py`` ``bad_descriptors``
+       (unaligned base), ``unit/seq/test_seq.py`` ``rejections`` (cout
+       17), ``model/test_model_rules.py``
+       ``test_score_cout_limit_follows_lanes``
    * - DR-12
      - SCORE wrote no bank and candidates stop at 1,024, so the 3,600 score
        sums of an 80x45 map could not be checked.
@@ -157,7 +175,8 @@ Findings
      - minor
      - The handover wins, and the abort finds no job running.
      - ``top/test_host.py`` ``abort_around_handover`` (job-error
-       events). Completion events: planned
+       events), ``top/test_corners.py`` ``abort_around_completion`` (done
+       events), ``unit/seq/test_seq.py`` ``abort_on_handover``
    * - DR-15
      - At the smallest pyramid scale the previous layer's last group runs
        for 120 cycles while the next layer's first weight group takes about
@@ -165,7 +184,8 @@ Findings
      - minor
      - The specification states the condition under which the 96-cycle gap
        applies, and the gap test meets it.
-     - planned
+     - ``top/test_perf.py`` ``layer_gap``, ``unit/seq/test_seq.py``
+       ``layer_gap``
    * - DR-16
      - A full pyramid takes minutes to simulate, and five builds with thirty
        mutant rebuilds overran the CI stages on a two-core machine.
@@ -173,7 +193,11 @@ Findings
      - Per-landing CI measures the stated layers. The frame figure comes
        from the per-layer counters of one full-size scale. Mutants run
        against unit tests.
-     - planned
+     - No test. The suite runs ``top/test_perf.py``
+       ``mac_efficiency_3x3_256`` in ``make test`` and
+       ``top/test_frame.py`` ``reference_detector_frame`` in
+       ``make test-all``, and ``make mutants`` runs each mutant against a
+       unit test.
    * - DR-17
      - A descriptor with frame start fails its checks, and the next scales
        of that frame carry no frame start. They appended their candidates
@@ -182,8 +206,10 @@ Findings
      - The block tracks whether a frame is open. A bad frame-start
        descriptor closes it, and a job without frame start while the frame
        is closed ends with a job-error event and writes nothing.
-     - Model: ``model/test_model_rules.py`` ``test_frame_open_rules``.
-       RTL: planned
+     - ``top/test_corners.py`` ``bad_frame_start_closes_frame``,
+       ``unit/seq/test_seq.py`` ``descriptor_errors``,
+       ``unit/post/test_post.py`` ``save_restore_and_frame_close``,
+       ``model/test_model_rules.py`` ``test_frame_open_rules``
    * - DR-18
      - A reset of the block alone, with bursts in flight. The interconnect
        still expected W beats and offered R beats and B responses that the
@@ -192,10 +218,13 @@ Findings
      - ``rst_n`` must also reset the connected AXI interconnect and memory.
        A soft reset stops new requests, completes the bursts already issued
        and only then resets the logic.
-     - ``top/test_host.py`` ``reset_mid_traffic``,
-       ``unit/dma/test_dma.py`` ``quiesce_then_reset``,
+     - ``top/test_corners.py`` ``soft_reset_mid_job``,
+       ``top/test_host.py`` ``reset_mid_traffic``,
+       ``unit/dma/test_dma.py`` ``quiesce_then_reset`` and
        ``reset_mid_burst``, ``unit/host/test_host.py``
-       ``test_soft_reset``
+       ``test_soft_reset``. The rule that ``rst_n`` also resets the
+       interconnect and memory is stated in the interface specification
+       (Reset) and cannot be tested at the block's ports.
    * - DR-19
      - An aborted SCORE job had already written some records. Its
        candidates stayed inside the frame's list, counted, and the next
@@ -203,8 +232,10 @@ Findings
      - serious
      - The candidate count, write address and truncation flag are saved at
        job start and restored by the common teardown.
-     - Model: ``model/test_model_rules.py``
-       ``test_rejection_restores_the_frame`` (rejection). Abort: planned
+     - ``top/test_corners.py`` ``aborted_scale_records_overwritten``,
+       ``unit/post/test_post.py`` ``save_restore_and_frame_close``,
+       ``model/test_model_rules.py``
+       ``test_rejection_restores_the_frame``
    * - DR-20
      - An abort written while a job was tearing down after an AXI error.
        The plan allowed both an aborted event with the halt cleared and an
@@ -212,7 +243,9 @@ Findings
      - serious
      - The abort is absorbed. The job posts one job-error event and the
        block halts. Only an abort written while halted clears the halt.
-     - planned
+     - ``top/test_corners.py`` ``abort_in_error_teardown``,
+       ``unit/seq/test_seq.py`` ``error_teardown_and_halt`` and
+       ``abort_on_error_handover``
    * - DR-21
      - An unpooled plane layer with 256 output channels. Every group update
        of a pixel hit the same sub-bank, because an eight-word pixel always
@@ -221,5 +254,6 @@ Findings
      - minor
      - When a pixel has eight words, its sub-bank is rotated by the pixel
        column.
-     - Placement: ``top/test_compute.py`` ``conv_bin_shapes`` (256
-       output channels). Rate: planned
+     - ``top/test_perf.py`` ``plane_rate_unpooled_256`` (rate),
+       ``top/test_compute.py`` ``conv_bin_shapes`` (256 output channels,
+       placement)

@@ -258,7 +258,8 @@ so the subordinate must return read data and write responses in issue order.
   Writes are issued in priority order event, candidate. You must not rely on
   any other order between requests of different kinds.
 * Any response other than OKAY is an error. EXOKAY is never expected, because
-  no exclusive access is issued.
+  no exclusive access is issued, and it counts as an error on every read and
+  write, like SLVERR and DECERR.
 
 .. list-table:: Memory traffic
    :header-rows: 1
@@ -845,7 +846,8 @@ An event entry is one 32-bit word. Slot ``i`` is at ``EVQ_BASE + 4*i``.
        write, 4 descriptor check, 5 frame closed.
    * - job error
      - [5:4]
-     - AXI response (2 SLVERR, 3 DECERR) for sources 0 to 3, else 0.
+     - AXI response (1 EXOKAY, 2 SLVERR, 3 DECERR) for sources 0 to 3,
+       else 0.
    * - job error
      - [11:8]
      - Descriptor fault code for source 4, else 0.
@@ -1211,6 +1213,10 @@ Events that were waiting in the block, including the event of the job that
 was running, are lost. An event write that was already issued completes, so
 the queue holds only whole entries. Reprogram the registers before you set
 ENABLE again.
+
+A ``DBG_DATA`` read that gets no answer from the scratchpad within 8 cycles
+completes with SLVERR and does not increment ``DBG_ADDR``. The host port
+does this so that no read can hold the register port.
 
 Concurrent requests
 -------------------

@@ -129,7 +129,13 @@ Memories
    * - Threshold table
      - 2,048 x 17
      - One 2048x39 macro.
-   * - Pooling line buffer, FIFOs, tap tables
+   * - Pooling line buffer
+     - 320 x ``LANES``
+     - One 2048x39 macro.
+   * - Post-processing queue
+     - ``POST_CREDITS`` entries, 9,548 bits
+     - Flops.
+   * - Other FIFOs, tap tables, per-layer counters
      - small
      - Flops.
 
@@ -191,9 +197,31 @@ every pixel already in flight (``POST_CREDITS``), and the bank rule allows
 the layer to read its source. Stall cycles are charged to the first of these
 causes that blocks, which is what the performance counters report.
 
+A binary or SCORE pixel takes one credit with its first chunk. A plane tile
+takes its ``SEGS`` credits with its last plane, because its pixels reach
+post-processing only after that plane, and credits taken earlier would have
+to cover the longer round trip. Post-processing returns a pixel's credit
+when its destination request is accepted, or when the pixel is dropped
+(a masked tile pixel past the row end) or absorbed by pooling. A SCORE cell
+with a candidate sends its destination request only once its record is
+queued in the candidate emitter. Returns from these places can meet, so
+they are counted and handed back one per cycle.
+
+In plane mode the input condition compares the tile's row need with
+``luma_rows`` from the plane fetch, which counts the rows that are in the
+ring and loaded into the gather window. The count moves when the tile's last
+row read starts, about four cycles before the window is complete. This is
+safe because an issue that sees the new count reaches the window read only
+after the last row is stored, and it keeps a new output row from waiting for
+the whole window load.
+
 The DMA issues a read burst only when its client has room for every beat,
 and a write address only when it holds the burst's data. Read data therefore
-never waits on a client, and W beats never wait on another unit.
+never waits on a client, and W beats never wait on another unit. A read
+request is split into bursts at 16 beats and at 4 KiB boundaries. The size
+of a client's next burst is computed from flops in the cycle after its
+grant. The client is not granted in that cycle, but it still blocks every
+lower-priority client, so bursts leave in priority order.
 
 Weight slots move through free, loading, ready and in use. A slot becomes
 free when the weight buffer reads the row of its group's last command, and
@@ -228,5 +256,4 @@ in binary mode), every output pixel of a layer is written exactly once, no
 layer reads a bank that its predecessor is still writing, and the event
 writer never overwrites a valid slot. They are checked by concurrent
 assertions in bound checker modules under ``dv/checkers``, next to the
-assertions on each unit's handshakes and FIFOs. The known issues list any
-that are not written yet.
+assertions on each unit's handshakes and FIFOs.

@@ -29,9 +29,11 @@ def known_failures():
     return listed
 
 
-def cocotb_command(entry, sim):
+def cocotb_command(entry, sim, coverage=False):
     command = [sys.executable, str(ROOT / "dv" / "run.py"), "--tests", entry["tests"], "--top", entry["top"],
                "--sim", sim, "--name", entry["name"], "--seed", str(entry.get("seed", 1))]
+    if coverage:
+        command.append("--coverage")
     for list_file in entry.get("filelists", []):
         command += ["-f", list_file]
     if entry.get("sources"):
@@ -45,18 +47,19 @@ def cocotb_command(entry, sim):
     return command
 
 
-def run_entry(entry, sim):
+def run_entry(entry, sim, coverage=False):
     """Run one suite entry and return its case results."""
     start = time.time()
-    log_dir = ROOT / "build" / "regress"
+    log_dir = ROOT / "build" / ("coverage" if coverage else "regress")
     log_dir.mkdir(parents=True, exist_ok=True)
     log_path = log_dir / f"{entry['name']}.{sim}.log"
     if entry.get("kind") == "pytest":
         results = log_dir / f"{entry['name']}.xml"
         command = [sys.executable, "-m", "pytest", "-q", entry["tests"], f"--junitxml={results}"]
     else:
-        results = ROOT / "build" / "sim" / sim / entry["name"] / "results.xml"
-        command = cocotb_command(entry, sim)
+        sim_dir = ROOT / "build" / "coverage" if coverage else ROOT / "build" / "sim" / sim
+        results = sim_dir / entry["name"] / "results.xml"
+        command = cocotb_command(entry, sim, coverage)
     if results.exists():
         results.unlink()
     with open(log_path, "w") as log:
@@ -85,7 +88,12 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, min(8, os.cpu_count() or 2)))
     parser.add_argument("--only", help="run entries whose name contains this text")
     parser.add_argument("--tier", default="ci", help="ci or all")
+    parser.add_argument("--coverage", action="store_true",
+                        help="measure line and branch coverage (Verilator only)")
     args = parser.parse_args()
+    if args.coverage and args.sim != "verilator":
+        print("regress: coverage is measured on Verilator only (--sim verilator)")
+        return 1
 
     listed = known_failures()
     entries = [e for e in SUITE if not args.only or args.only in e["name"]]
@@ -97,7 +105,7 @@ def main():
 
     passed = failed = known = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_entry, entry, args.sim) for entry in entries]
+        futures = [pool.submit(run_entry, entry, args.sim, args.coverage) for entry in entries]
         for future in futures:
             name, cases, seconds, log_path = future.result()
             print(f"regress: {name} ({seconds:.0f} s)", flush=True)

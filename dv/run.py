@@ -124,6 +124,9 @@ def run_verilator(args, items, build_dir, test_dir, module):
         defines[key] = value if value else 1
     log_file = build_dir / "sim.log"
     env = environment(args, test_dir)
+    # The runner hands its own sys.path to the simulator as PYTHONPATH, so the
+    # testbench and model folders go on sys.path too
+    sys.path[:0] = env["PYTHONPATH"].split(os.pathsep)
     saved = dict(os.environ)
     os.environ.clear()
     os.environ.update(env)
@@ -131,6 +134,8 @@ def run_verilator(args, items, build_dir, test_dir, module):
         runner.build(sources=items["sources"], hdl_toplevel=args.top, build_dir=build_dir,
                      defines=defines, build_args=build_args, always=True, log_file=log_file)
         plusargs = [f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2"]
+        if args.coverage:
+            plusargs.append(f"+verilator+coverage+file+{build_dir / 'coverage.dat'}")
         runner.test(test_module=module, hdl_toplevel=args.top, build_dir=build_dir,
                     test_dir=test_dir, results_xml=str(build_dir / "results.xml"),
                     plusargs=plusargs, log_file=build_dir / "test.log")
@@ -163,6 +168,9 @@ def main():
     parser.add_argument("--timeout", type=int, default=3000, help="wall-clock limit in seconds")
     args = parser.parse_args()
 
+    if args.coverage and args.sim != "verilator":
+        print("run: coverage is measured on Verilator only (--sim verilator)")
+        return 1
     test_file = (ROOT / args.tests).resolve() if not Path(args.tests).is_absolute() else Path(args.tests)
     if not test_file.exists():
         print(f"run: no such test file {args.tests}")
@@ -170,12 +178,17 @@ def main():
     module = test_file.stem
     name = args.name or module
     build_dir = ROOT / "build" / "sim" / args.sim / name
+    if args.coverage:
+        build_dir = ROOT / "build" / "coverage" / name
     if build_dir.exists() and args.sim == "default":
         shutil.rmtree(build_dir)
     build_dir.mkdir(parents=True, exist_ok=True)
     results_file = build_dir / "results.xml"
     if results_file.exists():
         results_file.unlink()
+    coverage_file = build_dir / "coverage.dat"
+    if coverage_file.exists():
+        coverage_file.unlink()
 
     items = collect(args)
     print(f"run: {module} on {args.top} with the {args.sim} simulator ({len(items['sources'])} sources)",

@@ -1,0 +1,233 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL over the regression suite on Verilator."""
+
+import argparse
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+
+from run import collect  # noqa: E402
+from suite import SUITE  # noqa: E402
+
+BUILD = ROOT / "build" / "coverage"
+EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+TARGET = 90.0
+PROCEDURAL = re.compile(r"\b(always|always_ff|always_comb|initial)\b")
+
+
+class FileLists:
+    def __init__(self, lists):
+        self.filelist = lists
+        self.sources = []
+        self.define = []
+
+
+def rtl_files():
+    """RTL sources of every shipped build, less the macro simulation models."""
+    files = set()
+    for build in ("default", "lanes8", "lanes32", "vec128", "spadq"):
+        for source in collect(FileLists([f"rtl/sqb_{build}.f"]))["sources"]:
+            relative = Path(source).relative_to(ROOT).as_posix()
+            if not relative.startswith("rtl/common/macro_models/"):
+                files.add(relative)
+    return sorted(files)
+
+
+def read_exclusions():
+    """Read the points excluded from the figures, each with its reason.
+
+    An entry is "PATH | SOURCE LINE | REASON" or "PATH | SOURCE LINE | BRANCH | REASON",
+    matched on the text of the line so that edits above it do not move it, or
+    "PATH | REASON" for a file that no build elaborates.
+    """
+    entries = []
+    problems = []
+    if not EXCLUSIONS.exists():
+        return entries, problems
+    for number, raw in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        if not raw.strip() or raw.lstrip().startswith("#"):
+            continue
+        fields = [field.strip() for field in raw.split(" | ")]
+        entry = {"path": fields[0], "whole": len(fields) == 2, "lines": set(), "branch": "",
+                 "reason": fields[-1], "used": False}
+        source = ROOT / entry["path"]
+        if len(fields) not in (2, 3, 4) or not entry["reason"] or not source.exists():
+            problems.append(f"{EXCLUSIONS.name}:{number}: needs PATH | [SOURCE LINE | [BRANCH |]] REASON")
+            continue
+        if not entry["whole"]:
+            text = fields[1]
+            entry["branch"] = fields[2] if len(fields) == 4 else ""
+            entry["lines"] = {index for index, line in enumerate(source.read_text().splitlines(), 1)
+                              if line.strip() == text}
+            if not entry["lines"]:
+                problems.append(f"{EXCLUSIONS.name}:{number}: no line of {entry['path']} reads '{text}'")
+                continue
+        entries.append(entry)
+    return entries, problems
+
+
+def read_info(info_file):
+    """Collect line and branch points per source file from an lcov file."""
+    lines = defaultdict(dict)
+    branches = defaultdict(dict)
+    current = None
+    for raw in info_file.read_text().splitlines():
+        if raw.startswith("SF:"):
+            path = Path(raw[3:]).resolve()
+            current = path.relative_to(ROOT).as_posix() if path.is_relative_to(ROOT) else str(path)
+        elif raw.startswith("DA:") and current:
+            number, count = raw[3:].split(",")[:2]
+            key = int(number)
+            lines[current][key] = max(lines[current].get(key, 0), int(count))
+        elif raw.startswith("BRDA:") and current:
+            number, block, name, count = raw[5:].split(",", 3)
+            key = (int(number), block, name)
+            hits = 0 if count == "-" else int(count)
+            branches[current][key] = max(branches[current].get(key, 0), hits)
+    return lines, branches
+
+
+def excluded(exclusions, path, number, branch=None):
+    for entry in exclusions:
+        if entry["whole"] or entry["path"] != path or number not in entry["lines"]:
+            continue
+        if entry["branch"] and entry["branch"] != branch:
+            continue
+        entry["used"] = True
+        return True
+    return False
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--tier", default="ci", help="suite tier to run (ci or all)")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--report-only", action="store_true",
+                        help="report from the data of the last run without running the suite")
+    args = parser.parse_args()
+
+    failures = []
+    entries = [e for e in SUITE if e.get("kind") != "pytest"]
+    if args.tier == "ci":
+        entries = [e for e in entries if e.get("tier", "ci") == "ci"]
+
+    # Run the suite with coverage
+    if not args.report_only:
+        print(f"coverage: running {len(entries)} suite entries on Verilator", flush=True)
+        code = subprocess.run([sys.executable, str(ROOT / "dv" / "regress.py"), "--sim", "verilator",
+                               "--coverage", "--tier", args.tier, "--jobs", str(args.jobs)],
+                              cwd=ROOT).returncode
+        if code != 0:
+            failures.append(f"the suite failed on Verilator (exit {code})")
+
+    # Gather the data files
+    data_files = []
+    for entry in entries:
+        data = BUILD / entry["name"] / "coverage.dat"
+        if data.exists():
+            data_files.append(data)
+        else:
+            failures.append(f"no coverage data from {entry['name']}")
+    if not data_files:
+        print("coverage: no coverage data")
+        print("0 passed, 1 failed")
+        return 1
+
+    # Merge and convert
+    merged = BUILD / "merged.dat"
+    info = BUILD / "merged.info"
+    print(f"coverage: merging {len(data_files)} data files", flush=True)
+    for command in (["verilator_coverage", "--write", str(merged), *map(str, data_files)],
+                    ["verilator_coverage", "--write-info", str(info), str(merged)]):
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+        if result.returncode != 0:
+            print(result.stdout + result.stderr)
+            failures.append(f"{command[0]} {command[1]} exited {result.returncode}")
+    if not info.exists():
+        print("coverage: no merged data")
+        print("0 passed, 1 failed")
+        return 1
+
+    lines, branches = read_info(info)
+    exclusions, problems = read_exclusions()
+    failures += problems
+    files = rtl_files()
+
+    # Count points per file after exclusions
+    rows = []
+    units = defaultdict(lambda: [0, 0, 0, 0])
+    totals = [0, 0, 0, 0]
+    skipped = 0
+    for path in files:
+        line_points = {n: c for n, c in lines.get(path, {}).items()}
+        branch_points = dict(branches.get(path, {}))
+        for number in list(line_points):
+            if excluded(exclusions, path, number):
+                del line_points[number]
+                skipped += 1
+        for key in list(branch_points):
+            if excluded(exclusions, path, key[0], key[2]):
+                del branch_points[key]
+                skipped += 1
+        counts = [sum(1 for c in line_points.values() if c), len(line_points),
+                  sum(1 for c in branch_points.values() if c), len(branch_points)]
+        if path not in lines and path not in branches:
+            unbuilt = [e for e in exclusions if e["whole"] and e["path"] == path]
+            for entry in unbuilt:
+                entry["used"] = True
+                print(f"coverage: {path} not measured: {entry['reason']}")
+            if not unbuilt and PROCEDURAL.search((ROOT / path).read_text()):
+                failures.append(f"{path} has procedural code but no coverage points")
+        unit = path.split("/")[1] if path.count("/") > 1 else "top"
+        for index in range(4):
+            units[unit][index] += counts[index]
+            totals[index] += counts[index]
+        rows.append((path, counts))
+
+    # Report per file, per unit and in total
+    report = ["File                                   Lines               Branches"]
+    for path, (line_hit, line_all, branch_hit, branch_all) in rows:
+        if line_all or branch_all:
+            report.append(f"{path:38} {line_hit:5}/{line_all:<5} {percent(line_hit, line_all):5.1f} %  "
+                          f"{branch_hit:5}/{branch_all:<5} {percent(branch_hit, branch_all):5.1f} %")
+    report.append("")
+    report.append("Unit                                   Lines               Branches")
+    for unit, (line_hit, line_all, branch_hit, branch_all) in sorted(units.items()):
+        if line_all or branch_all:
+            report.append(f"{unit:38} {line_hit:5}/{line_all:<5} {percent(line_hit, line_all):5.1f} %  "
+                          f"{branch_hit:5}/{branch_all:<5} {percent(branch_hit, branch_all):5.1f} %")
+    line_percent = percent(totals[0], totals[1])
+    branch_percent = percent(totals[2], totals[3])
+    report.append(f"{'total':38} {totals[0]:5}/{totals[1]:<5} {line_percent:5.1f} %  "
+                  f"{totals[2]:5}/{totals[3]:<5} {branch_percent:5.1f} %")
+    report.append(f"{skipped} points excluded by {EXCLUSIONS.relative_to(ROOT)}")
+    text = "\n".join(report)
+    print(text)
+    (BUILD / "report.txt").write_text(text + "\n")
+
+    # Check the figures and the exclusions
+    for entry in exclusions:
+        if not entry["used"]:
+            failures.append(f"an exclusion of {entry['path']} matches no coverage point")
+    if line_percent < TARGET:
+        failures.append(f"line coverage {line_percent:.1f} % is under {TARGET:.0f} %")
+    if branch_percent < TARGET:
+        failures.append(f"branch coverage {branch_percent:.1f} % is under {TARGET:.0f} %")
+    for failure in failures:
+        print(f"coverage: FAIL {failure}")
+    print(f"{0 if failures else 1} passed, {1 if failures else 0} failed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

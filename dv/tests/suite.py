@@ -108,6 +108,7 @@ SUITE = [
         "tests": "dv/tests/unit/host/test_host.py",
         "top": "sqb_host_tb",
         "filelists": ["dv/tests/unit/host/host_tb.f"],
+        "random_init": "sqb_host",
     },
     {
         "name": "top_frame",

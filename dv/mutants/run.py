@@ -178,6 +178,15 @@ def run_baseline(suite, row, timeout):
 
 def run_row(row, baseline, timeout):
     start = time.time()
+
+    # Rows proved equivalent are checked again by their proof, not by a test
+    if row["result"] == "equivalent":
+        proof = subprocess.run([sys.executable, str(ROOT / "dv" / "mutants" / "equiv" / "prove.py"), row["id"]],
+                               cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               timeout=timeout)
+        result = "equivalent" if proof.returncode == 0 else "survived"
+        return row, result, "by its equivalence proof", time.time() - start
+
     base_result, base_seconds = baseline
     if base_result != "survived":
         return row, "no-test", f"the unmutated {row['suite']} test does not pass ({base_result})", 0.0
@@ -232,7 +241,7 @@ def main():
                     continue
                 row, result, detail, seconds = outcome
                 results[row["id"]] = result
-                verdict = "pass" if result == "killed" else "FAIL"
+                verdict = "pass" if result in ("killed", "equivalent") else "FAIL"
                 report(f"  {verdict} {row['id']} {row['unit']} {row['file']}:{row['line']} {result}"
                        f"{' ' + detail if detail else ''} [{seconds:.0f} s]")
 
@@ -243,7 +252,7 @@ def main():
         write_table(args.table, comments, rows)
         report(f"mutants: results written to {Path(args.table).relative_to(ROOT)}")
 
-    passed = sum(1 for result in results.values() if result == "killed")
+    passed = sum(1 for result in results.values() if result in ("killed", "equivalent"))
     failed = len(results) - passed
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

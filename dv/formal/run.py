@@ -18,7 +18,8 @@ PROOFS = [
     ("sqb_seq.sby", "bank", "proved"),
     ("sqb_seq.sby", "start_bmc", "bounded"),
     ("sqb_seq.sby", "cover", "covered"),
-    ("sqb_event.sby", "prove", "proved"),
+    ("sqb_event.sby", "slots", "proved"),
+    ("sqb_event.sby", "order_bmc", "bounded"),
     ("sqb_event.sby", "cover", "covered"),
 ]
 
@@ -48,8 +49,7 @@ def run_proof(sby_file, task, meaning, timeout):
     done = re.findall(r"DONE \((\w+), rc=(\d+)\)", text)
     status = done[-1][0] if done else "NO RESULT"
     details = [line.split("summary:", 1)[1].strip() for line in text.splitlines()
-               if "summary:" in line and ("failed" in line or "reached" in line or "unreached" in line
-                                          or "trace" in line)]
+               if "summary:" in line and ("failed" in line or "reached" in line or "trace:" in line)]
     passed = code == 0 and status == "PASS"
     if passed and meaning == "proved":
         result = "proved (unbounded)"

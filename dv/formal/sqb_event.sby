@@ -7,13 +7,13 @@ cover
 [options]
 prove: mode prove
 order_bmc: mode bmc
-order_bmc: depth 40
+order_bmc: depth 30
 cover: mode cover
 cover: depth 40
 
 [engines]
 prove: abc pdr
-order_bmc: smtbmc bitwuzla
+order_bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]

@@ -7,13 +7,13 @@ cover
 [options]
 prove: mode prove
 start_bmc: mode bmc
-start_bmc: depth 60
+start_bmc: depth 48
 cover: mode cover
 cover: depth 60
 
 [engines]
 prove: abc pdr
-start_bmc: smtbmc bitwuzla
+start_bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]

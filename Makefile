@@ -6,7 +6,7 @@ LINT_DIR := build/lint
 
 include tools/tools.mk
 
-.PHONY: all lint test test-all test-verilator elab synth mutants clean
+.PHONY: all lint test test-all test-verilator elab synth mutants formal coverage clean
 
 all: lint test elab
 
@@ -50,6 +50,14 @@ synth:
 # Apply each planted fault of the mutant table to a copy and run its unit test
 mutants:
 	$(PYTHON) dv/mutants/run.py
+
+# Run every proof and fail on any failed, undecided or missing one
+formal:
+	$(PYTHON) dv/formal/run.py
+
+# Measure line and branch coverage of the RTL over the suite on Verilator
+coverage:
+	$(PYTHON) dv/coverage.py
 
 clean:
 	rm -rf build

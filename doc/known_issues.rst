@@ -25,11 +25,17 @@ data corruption or hang.
    * - No test covers the WBUF_ROWS layer check.
      - The WINDOW check rejects every layer that would fail it in every
        supported build, so no legal entry reaches it.
-   * - ``make coverage`` and ``make formal`` do not exist.
-     - Line and branch coverage and the proofs of the bank rule and the
-       event queue are still being added.
-   * - ``make mutants`` has 3 survivors (m01, m10, m26), 1 time-out (m30) and
-       4 host mutants not yet run (m04, m09, m15, m16).
-     - The table records the first run, made before the host unit test
-       joined the regression. The survivors need new tests or proofs of
-       equivalence.
+   * - Two formal results are bounded only: both slots free and no bank
+       flagged at every job start (depth 48), and every handed-over event
+       written exactly once and in order (depth 30).
+     - Their unbounded proofs did not finish within 30 minutes. The bank rule
+       and the event slot rule are proved without a bound.
+   * - Lines never reached by the suite: an AXI error that arrives during an
+       abort or reject teardown, a candidate-write error as the error source,
+       and a debug-window read that gets no answer.
+     - Tests for them are being added. Coverage is 99.9 % of lines and
+       99.8 % of branches without them.
+   * - ``PERF_STALL_BANK`` always reads 0.
+     - The sequencer starts a layer only after its source bank is free, so
+       the bank rule never holds issue. The formal proof of the bank rule
+       shows the stall cannot occur.

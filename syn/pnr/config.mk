@@ -1,0 +1,38 @@
+# Layout of one design unit behind its flat-port wrapper (ASAP7)
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= sqb_wbuf_flat
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# Sources of the unit, its wrapper and the shared package
+export VERILOG_FILES = $(abspath $(addprefix $(DESIGN_DIR)/../../,$(shell cd $(DESIGN_DIR)/../.. && \
+  cat rtl/common.f rtl/$(patsubst sqb_%_flat,%,$(DESIGN_NAME))/*.f 2>/dev/null)) $(DESIGN_DIR)/../$(DESIGN_NAME).sv)
+export SDC_FILE = $(abspath $(DESIGN_DIR)/../sqb_top.sdc)
+export SYNTH_MEMORY_MAX_BITS = 16384
+
+# Macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+  $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow corner for optimization, both corners for sign-off
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export DIE_AREA = 0 0 420 420
+export CORE_AREA = 5 5 415 415
+export PLACE_DENSITY = 0.55
+
+# Time the reset once placement has buffered it
+export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timing.tcl
+
+# Report each corner and the wiring at the end
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/signoff.tcl
+
+export NUM_CORES := $(shell nproc)

@@ -18,11 +18,12 @@ module sqb_seq_chk
     input logic busy,
     input logic issue_valid,
     input issue_t issue_cmd,
-    input mode_e cfg_mode,
     input logic cfg_src,
     input logic cfg_dst,
     input logic [1:0] bank_busy,
     input logic [1:0] slot_free,
+    input logic loop_active,
+    input logic src_busy,
     input logic [CREDIT_W-1:0] credits,
     input logic wload_valid,
     input logic wload_ready,
@@ -66,10 +67,11 @@ module sqb_seq_chk
   a_start_banks :
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> (bank_busy == 2'b00));
 
-  // Bank rule
+  // Bank rule, plane layers included
   a_bank_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (issue_valid && cfg_mode != MODE_PLANE) |-> !bank_busy[cfg_src]);
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> !bank_busy[cfg_src]);
+  a_no_bank_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) !(loop_active && src_busy));
   a_dst_flagged :
   assert property (@(posedge clk) disable iff (!rst_n) layer_start |=> bank_busy[cfg_dst]);
 

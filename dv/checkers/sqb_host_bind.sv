@@ -32,5 +32,11 @@ bind sqb_host sqb_host_chk u_host_chk (
     .write_req_addr (evt_wr.req_addr),
     .write_req_beats(evt_wr.req_beats),
     .write_req_data (evt_wr.req_data[0]),
-    .write_req_strb (evt_wr.req_strb[0])
+    .write_req_strb (evt_wr.req_strb[0]),
+    .write_done     (evt_wr.done),
+    .write_done_resp(evt_wr.done_resp),
+    .evt_handover   (job.evt_valid && job.evt_ready),
+    .evt_data       (job.evt_data),
+    .evq_base       (evq_base),
+    .evq_size       (evq_size)
 );

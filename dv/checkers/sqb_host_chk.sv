@@ -40,10 +40,20 @@ module sqb_host_chk
     input logic [AXI_AW-1:0] write_req_addr,
     input logic [2:0] write_req_beats,
     input logic [AXI_DW-1:0] write_req_data,
-    input logic [AXI_STRBW-1:0] write_req_strb
+    input logic [AXI_STRBW-1:0] write_req_strb,
+    input logic write_done,
+    input logic [1:0] write_done_resp,
+
+    // Event order
+    input logic evt_handover,
+    input logic [29:0] evt_data,
+    input logic [31:0] evq_base,
+    input logic [12:0] evq_size
 );
   localparam int unsigned SLOT_BYTES = WORD_BITS / 8;
   localparam int unsigned SLOTS_PER_BEAT = BEAT_BYTES / SLOT_BYTES;
+  localparam int unsigned ORDER_PTR_W = $clog2(EVT_FIFO_DEPTH);
+  localparam int unsigned ORDER_COUNT_W = $clog2(EVT_FIFO_DEPTH + 1);
 
   logic host_rst_n;
   logic [AXI_AW-1:0] read_addr;
@@ -51,6 +61,15 @@ module sqb_host_chk
   logic beat_seen;
   logic clear_known;
   logic write_ok;
+  logic [29:0] order_queue[EVT_FIFO_DEPTH];
+  logic [ORDER_PTR_W-1:0] order_head;
+  logic [ORDER_PTR_W-1:0] order_tail;
+  logic [ORDER_COUNT_W-1:0] order_count;
+  logic order_pop;
+  logic [WORD_BITS-1:0] written_word;
+  logic [AXI_AW-1:0] written_addr;
+  logic [AXI_AW-1:0] written_slot;
+  logic written_last;
 
   assign host_rst_n = rst_n && !soft_reset;
 
@@ -154,4 +173,58 @@ module sqb_host_chk
   assert property (@(posedge clk) disable iff (!host_rst_n)
       write_req_valid && write_req_ready |->
       clear_known && write_ok && (write_req_addr == read_addr) && (write_req_beats == 3'd1));
+
+  // Keep handed-over events in order
+  assign order_pop = write_done && (write_done_resp == RESP_OKAY);
+
+  always_ff @(posedge clk) begin
+    if (!host_rst_n) begin
+      order_head  <= '0;
+      order_tail  <= '0;
+      order_count <= '0;
+    end else begin
+      if (evt_handover) begin
+        order_tail <= order_tail + 1'b1;
+      end
+      if (order_pop) begin
+        order_head <= order_head + 1'b1;
+      end
+      order_count <= order_count + ORDER_COUNT_W'(evt_handover) - ORDER_COUNT_W'(order_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (evt_handover) begin
+      order_queue[order_tail] <= evt_data;
+    end
+  end
+
+  // Pick the strobed word and its slot index
+  always_comb begin
+    written_word = '0;
+    written_addr = write_req_addr;
+    for (int w = 0; w < SLOTS_PER_BEAT; w++) begin
+      if (write_req_strb[w*SLOT_BYTES]) begin
+        written_word = write_req_data[w*WORD_BITS+:WORD_BITS];
+        written_addr = write_req_addr + AXI_AW'(w * SLOT_BYTES);
+      end
+    end
+    written_slot = (written_addr - {evq_base[31:4], 4'd0}) >> 2;
+    written_last = (written_slot == AXI_AW'(evq_size) - AXI_AW'(1));
+  end
+
+  // Check the scoreboard never overflows or underflows
+  a_order_push :
+  assert property (@(posedge clk) disable iff (!host_rst_n)
+      evt_handover && !order_pop |-> order_count < ORDER_COUNT_W'(EVT_FIFO_DEPTH));
+
+  a_order_pop :
+  assert property (@(posedge clk) disable iff (!host_rst_n) order_pop |-> order_count != '0);
+
+  // Check every event is written in handover order with its valid and wrap bits
+  a_event_order :
+  assert property (@(posedge clk) disable iff (!host_rst_n)
+      write_req_valid && write_req_ready |->
+      (order_count != '0) && (written_word[29:0] == order_queue[order_head]) &&
+      written_word[EVT_VALID_BIT] && (written_word[EVT_WRAP_BIT] == written_last));
 endmodule

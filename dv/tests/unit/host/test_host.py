@@ -59,6 +59,10 @@ VEC_WORDS = 8
 SPAD_DEPTH = 4096
 
 MEM_BYTES = 1 << 20
+CLOCK_NS = 10
+
+# Cycle limit of the random event writer test
+RANDOM_EVENT_CYCLES = 100_000
 
 
 def val(signal):
@@ -231,7 +235,7 @@ class Bench:
         self.memory = Memory()
         self.axil = None
         self.idle_inputs()
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
         self.desc = ReadPort(dut, "desc", self.memory, self.rng, "desc")
         self.slot = ReadPort(dut, "slot", self.memory, self.rng, "slot")
         self.wr = WritePort(dut, self.memory, self.rng)
@@ -239,6 +243,8 @@ class Bench:
         cocotb.start_soon(self.slot.run())
         cocotb.start_soon(self.wr.run())
         self.spad = {}
+        self.dbg_delay = None
+        self.dbg_withhold = False
         cocotb.start_soon(self.spad_model())
 
     def idle_inputs(self):
@@ -297,8 +303,9 @@ class Bench:
                 addr = val(self.dut.dbg_addr)
                 if val(self.dut.dbg_write):
                     self.spad[addr] = val(self.dut.dbg_wdata)
-                else:
-                    pending.append((self.rng.randint(0, 2), addr))
+                elif not self.dbg_withhold:
+                    delay = self.rng.randint(0, 2) if self.dbg_delay is None else self.dbg_delay
+                    pending.append((delay, addr))
 
     async def poll(self, addr, mask, limit, what):
         for _ in range(limit):
@@ -852,7 +859,7 @@ async def setup_queue(bench, base, size, retry=5):
     await bench.write(RETRY, retry)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=RANDOM_EVENT_CYCLES * CLOCK_NS, timeout_unit="ns")
 async def test_event_writer_random(dut):
     """Random valid slots cleared by firmware while the writer runs, with wrap and retry."""
     bench = await setup(dut, 8)
@@ -1122,6 +1129,37 @@ async def test_debug_window(dut):
     assert await bench.read(DBG_ADDR) == 0, "DBG_ADDR did not wrap"
     assert await bench.read(DBG_DATA) == 0x13579BDF
     assert bench.spad[0xFFFF] == 0x2468
+
+
+@cocotb.test()
+async def test_debug_read_timeout(dut):
+    """A debug read that the scratchpad never answers completes with SLVERR and keeps DBG_ADDR."""
+    bench = await setup(dut, 16)
+    start = 0x0120
+    bench.spad[start] = 0x0BADF00D
+    bench.spad[start + 1] = 0x600DCAFE
+
+    dut._log.info("a slow answer within 8 cycles completes normally")
+    bench.dbg_delay = 5
+    await bench.write(DBG_ADDR, start)
+    assert await bench.read(DBG_DATA) == 0x0BADF00D
+    assert await bench.read(DBG_ADDR) == start + 1
+    bench.dbg_delay = None
+
+    dut._log.info("withholding the answer")
+    bench.dbg_withhold = True
+    await bench.write(DBG_ADDR, start)
+    for _ in range(3):
+        begin = bench.wr.cycle
+        await bench.read(DBG_DATA, expect_resp=SLVERR)
+        dut._log.info("timed-out read took %d cycles", bench.wr.cycle - begin)
+        assert await bench.read(DBG_ADDR) == start, "DBG_ADDR moved on a timed-out read"
+
+    dut._log.info("answers resume")
+    bench.dbg_withhold = False
+    assert await bench.read(DBG_DATA) == 0x0BADF00D
+    assert await bench.read(DBG_DATA) == 0x600DCAFE
+    assert await bench.read(DBG_ADDR) == start + 2
 
 
 @cocotb.test()

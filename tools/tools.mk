@@ -8,3 +8,19 @@ ELAB_CMD = gatesyn lint --top sqb_top --rules chip --no-latches \
 
 # Synthesis and timing of the default build at the slow corner
 SYNTH_CMD = gatesyn tools/synth.tcl
+
+# Layout of one design unit: synthesis into the flow's netlist, then the stock flow on the router
+PNR_UNIT ?= wbuf
+PNR_DIR := $(CURDIR)/build/pnr
+PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_DIR) \
+  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=sqb_$(PNR_UNIT)_flat
+PNR_RESULTS = $(PNR_DIR)/results/asap7/sqb_$(PNR_UNIT)_flat/base
+PNR_NETLIST = $(PNR_DIR)/sqb_$(PNR_UNIT)_flat.v
+PNR_CMD = mkdir -p $(PNR_RESULTS) $(PNR_DIR)/reports/asap7/sqb_$(PNR_UNIT)_flat/base \
+    $(PNR_DIR)/logs/asap7/sqb_$(PNR_UNIT)_flat/base && \
+  $(PNR_FLOW) --eval='gatesyn-netlist: ; gatesyn --orfs -o $(PNR_NETLIST)' \
+    PNR_TOOL=laypnr gatesyn-netlist && \
+  cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v && \
+  cp $(PNR_RESULTS)/1_synth.sdc $(PNR_RESULTS)/1_2_yosys.sdc && \
+  $(PNR_FLOW) OPENROAD_EXE=/usr/local/bin/laypnr SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
+    -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc

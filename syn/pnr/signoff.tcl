@@ -1,10 +1,13 @@
 # Sign-off summary
 
+set failures {}
+
 # Report setup and hold slack at each corner
 foreach corner $::env(CORNERS) {
   set setup [worst_slack -max -corner $corner]
   set hold [worst_slack -min -corner $corner]
   puts "signoff: $corner setup slack [format %.1f $setup] ps, hold slack [format %.1f $hold] ps"
+  if {$setup < 0 || $hold < 0} { lappend failures "negative slack at $corner" }
 }
 
 # Count signal nets that have pins to join but no wire
@@ -17,6 +20,22 @@ foreach net [[ord::get_db_block] getNets] {
   if {[$net getWire] eq "NULL"} { incr unrouted }
 }
 puts "signoff: $unrouted of $signal_nets signal nets unrouted"
+if {$unrouted > 0} { lappend failures "unrouted nets" }
+
+# Count the router's design rule violations
+set drc_file [open [file join $::env(REPORTS_DIR) 5_route_drc.rpt]]
+set drc_count [regexp -all -line {^\s*violation type} [read $drc_file]]
+close $drc_file
+puts "signoff: $drc_count router design rule violations"
+if {$drc_count > 0} { lappend failures "router design rule violations" }
 
 # Check the wires for opens
-puts "signoff: [check_wiring] wiring faults"
+set wiring_faults [check_wiring]
+puts "signoff: $wiring_faults wiring faults"
+if {$wiring_faults > 0} { lappend failures "wiring faults" }
+
+# Fail the step on any missed target
+if {[llength $failures] > 0} {
+  error "signoff: [join $failures {, }]"
+}
+puts "signoff: all targets met"

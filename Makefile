@@ -6,7 +6,7 @@ LINT_DIR := build/lint
 
 include tools/tools.mk
 
-.PHONY: all lint test test-all test-verilator elab synth mutants formal coverage clean
+.PHONY: all lint test test-all test-verilator elab synth pnr mutants formal coverage clean
 
 all: lint test elab
 
@@ -46,6 +46,10 @@ synth:
 	$(PYTHON) dv/flist.py rtl/sqb_default.f > build/synth/design.f
 	$(SYNTH_CMD)
 	sta -no_splash -exit syn/timing.tcl
+
+# Place and route one design unit (PNR_UNIT, wbuf by default) at both corners
+pnr:
+	$(PNR_CMD)
 
 # Apply each planted fault of the mutant table to a copy and run its unit test
 mutants:

@@ -24,10 +24,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan
-export DIE_AREA = 0 0 420 420
-export CORE_AREA = 5 5 415 415
-export PLACE_DENSITY = 0.55
+# Floorplan, with per-unit sizes in units/<unit>.mk
+-include $(DESIGN_DIR)/units/$(patsubst sqb_%_flat,%,$(DESIGN_NAME)).mk
+export DIE_AREA ?= 0 0 420 420
+export CORE_AREA ?= 5 5 415 415
+export PLACE_DENSITY ?= 0.55
 
 # Time the reset once placement has buffered it
 export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timing.tcl

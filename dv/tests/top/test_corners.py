@@ -7,13 +7,15 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
 
 import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
+from cocotb.triggers import RisingEdge  # noqa: E402
 
 import sqbmodel  # noqa: E402
 from sqbmodel import gen  # noqa: E402
 from sqbmodel.packer import CONV_BIN, CONV_PLANE8, SCORE, Descriptor, Layer, WT_UNIT  # noqa: E402
 
 from sqbtb import (  # noqa: E402
-    CAND_BASE, WT_BASE, ErrorSource, EventType, Reject, Resp, Testbench, env_flag,
+    CAND_BASE, FRAME_BASE, WT_BASE, ErrorSource, EventType, Reject, Resp, Testbench, env_flag,
+    expect_event,
 )
 from sqbtb.builds import model_build  # noqa: E402
 from sqbtb.env import wait_read_error_beat  # noqa: E402
@@ -145,6 +147,104 @@ async def abort_in_error_teardown(dut):
     await run_jobs(tb, runner, [(runner.descriptor(12, 8), image)])
 
 
+async def wait_write_issued(dut, low, high, limit=1_000_000):
+    """Wait for a write burst to an address in [low, high) to be issued."""
+    for _ in range(limit):
+        await RisingEdge(dut.clk)
+        if (str(dut.m_axi_awvalid.value) == "1" and str(dut.m_axi_awready.value) == "1"
+                and low <= int(dut.m_axi_awaddr.value) < high):
+            return
+    raise AssertionError("no write was issued to the range")
+
+
+async def wait_write_error_response(dut, limit=1_000_000):
+    """Wait for a write response with an error to be accepted by the block."""
+    for _ in range(limit):
+        await RisingEdge(dut.clk)
+        if (str(dut.m_axi_bvalid.value) == "1" and str(dut.m_axi_bready.value) == "1"
+                and int(dut.m_axi_bresp.value) != 0):
+            return
+    raise AssertionError("no error response was accepted")
+
+
+async def next_job_after_halt(tb, runner, halted, desc, image):
+    """Post the next job, check that a halt holds it, clear the halt and check the job."""
+    job = await runner.submit(desc, image)
+    if halted:
+        await tb.cycles(3000)
+        assert tb.events.peek().valid == 0, "a job started while halted"
+        tb.log.info("abort clears the halt and the job runs")
+        await tb.regs.abort()
+    errors = await runner.finish(job)
+    assert not errors, "; ".join(errors)
+
+
+@cocotb.test()
+@cocotb.parametrize(client=["weight", "luma", "candidate"])
+async def error_in_abort_teardown(dut, client):
+    """An AXI error that returns during an abort teardown gives one event, and the next job runs."""
+    tb, runner = await setup(dut, seed=46, cand_thresh=-32768)
+    rng = np.random.default_rng(46)
+    if client == "candidate":
+        network = score_network(rng, runner.build)
+        width, height = 40, 24
+        image = bits_for(rng, network, width, height)
+        low = CAND_BASE + 64 * 20
+        source = ErrorSource.CAND_WRITE
+    elif client == "weight":
+        network = gen.chain(rng, runner.build, [Layer(CONV_BIN, k=3, cin=64, cout=256)])
+        width, height = 12, 8
+        image = bits_for(rng, network, width, height)
+        low = group_address(runner.build, network, 0, 6)
+        source = ErrorSource.WEIGHT_READ
+    else:
+        network = gen.chain(rng, runner.build, [Layer(CONV_PLANE8, k=5, s=1, cout=64)])
+        width, height = 40, 20
+        image = gen.random_frame(rng, height, width)
+        low = (FRAME_BASE + 10 * width) & ~0xF
+        source = ErrorSource.LUMA_READ
+    await runner.program(network)
+    job_desc = runner.descriptor(width, height)
+    if client == "candidate":
+        # Slow the write responses so that the abort lands between the failing AW and its B
+        rule = tb.dram.inject(low, low + 64, Resp.SLVERR, reads=False, writes=True, count=1)
+        tb.dram.set_stalls(0.3, 0.95)
+        job = await runner.submit_abnormal(job_desc, image)
+        await wait_write_issued(dut, low, low + 64)
+        beat = cocotb.start_soon(wait_write_error_response(dut))
+    else:
+        rule = tb.dram.inject(low, low + 16, Resp.SLVERR, count=1)
+        job = await runner.submit_abnormal(job_desc, image)
+        while rule.hits == 0:
+            await tb.cycles(1)
+        beat = cocotb.start_soon(wait_read_error_beat(dut))
+
+    # Abort once the failing burst is issued, before its error response returns
+    tb.log.info("%s burst with the error issued, writing abort", client)
+    await tb.regs.abort()
+    assert not beat.done(), "the error response arrived before the abort"
+
+    (event,) = await tb.events.wait(1)
+    assert beat.done(), "the error response was not taken during the teardown"
+    tb.dram.set_stalls(0.3, 0.3)
+    tb.log.info("teardown ended with %s", event)
+    allowed = [expect_event(1 << 31, EventType.ABORTED, job.index),
+               expect_event(1 << 31, EventType.JOB_ERROR, job.index, source=source, resp=Resp.SLVERR)]
+    assert event.raw & 0xBFFFFFFF in allowed, f"event {event} (0x{event.raw:08x})"
+    await tb.cycles(300)
+    assert tb.events.peek().valid == 0, "a second event followed"
+    halted = event.type == EventType.JOB_ERROR
+    status = await tb.regs.status()
+    assert status["BUSY"] == 0 and status["HALTED"] == int(halted), f"status after {event}: {status}"
+
+    if client == "candidate":
+        width, height = 16, 8
+        image = bits_for(rng, network, width, height)
+    await next_job_after_halt(tb, runner, halted, runner.descriptor(width, height), image)
+    assert rule.hits == 1
+    tb.check_axi()
+
+
 def score_network(rng, build, cin=32, cout=3):
     """A SCORE layer whose every cell is a candidate at the lowest threshold."""
     return gen.chain(rng, build, [Layer(SCORE, k=1, cin=cin, cout=cout, cand=1)],
@@ -174,6 +274,30 @@ async def bad_frame_start_closes_frame(dut):
     job = await runner.submit(runner.descriptor(8, 4, frame_start=0), bits_for(rng, network, 8, 4))
     await runner.finish_abnormal(job, EventType.JOB_ERROR, source=ErrorSource.FRAME_CLOSED)
     assert len(tb.dram.writes_in(CAND_BASE, CAND_BASE + 0x10000)) == writes, "candidates written"
+    tb.check_axi()
+
+
+@cocotb.test()
+async def candidate_write_slverr(dut):
+    """SLVERR on a candidate record write: job-error event, halt until abort, then the next job."""
+    tb, runner = await setup(dut, seed=47, cand_thresh=-32768)
+    rng = np.random.default_rng(47)
+    network = score_network(rng, runner.build)
+    await runner.program(network)
+    low = CAND_BASE + 64 * 20
+    rule = tb.dram.inject(low, low + 64, Resp.SLVERR, reads=False, writes=True, count=1)
+    image = bits_for(rng, network, 16, 8)
+    job = await runner.submit_abnormal(runner.descriptor(16, 8), image)
+    await runner.finish_abnormal(job, EventType.JOB_ERROR, source=ErrorSource.CAND_WRITE,
+                                 resp=Resp.SLVERR)
+    assert rule.hits == 1
+    await tb.cycles(300)
+    assert tb.events.peek().valid == 0, "a second event followed the error"
+    status = await tb.regs.status()
+    assert status["HALTED"] == 1 and status["BUSY"] == 0, f"status after the error: {status}"
+
+    tb.log.info("the next job waits while halted")
+    await next_job_after_halt(tb, runner, True, runner.descriptor(16, 8), image)
     tb.check_axi()
 
 

@@ -1179,7 +1179,9 @@ the state of the block in the cycle in which the write takes effect.
      - Absorbed. The job posts only its own event. After an AXI error the
        block halts.
    * - A job is in teardown after an earlier abort
-     - Absorbed. One job-aborted event.
+     - Absorbed. One job-aborted event. An error response that one of the
+       job's luma, weight or candidate transfers receives during this
+       teardown is discarded with the transfer, so the block does not halt.
    * - Halted after an AXI error
      - Clears ``HALTED``. The failed job's event is already posted. The next
        job starts if ENABLE is set.

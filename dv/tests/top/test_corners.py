@@ -228,12 +228,12 @@ async def error_in_abort_teardown(dut, client):
     assert beat.done(), "the error response was not taken during the teardown"
     tb.dram.set_stalls(0.3, 0.3)
     tb.log.info("teardown ended with %s", event)
-    allowed = [expect_event(1 << 31, EventType.ABORTED, job.index),
-               expect_event(1 << 31, EventType.JOB_ERROR, job.index, source=source, resp=Resp.SLVERR)]
-    assert event.raw & 0xBFFFFFFF in allowed, f"event {event} (0x{event.raw:08x})"
+    # The error arrives after the abort started the teardown, so it goes with the discarded traffic
+    expected = expect_event(1 << 31, EventType.ABORTED, job.index)
+    assert event.raw & 0xBFFFFFFF == expected, f"event {event} (0x{event.raw:08x})"
     await tb.cycles(300)
     assert tb.events.peek().valid == 0, "a second event followed"
-    halted = event.type == EventType.JOB_ERROR
+    halted = False
     status = await tb.regs.status()
     assert status["BUSY"] == 0 and status["HALTED"] == int(halted), f"status after {event}: {status}"
 

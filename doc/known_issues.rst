@@ -30,11 +30,12 @@ data corruption or hang.
        written exactly once and in order (depth 30).
      - Their unbounded proofs did not finish within 30 minutes. The bank rule
        and the event slot rule are proved without a bound.
-   * - Lines never reached by the suite: an AXI error that arrives during an
-       abort or reject teardown, a candidate-write error as the error source,
-       and a debug-window read that gets no answer.
-     - Tests for them are being added. Coverage is 99.9 % of lines and
-       99.8 % of branches without them.
+   * - The sequencer's branch that turns an AXI error arriving during an
+       abort or reject teardown into a job error is never reached.
+     - The DMA reports no job error while a teardown flushes job traffic, and
+       a rejected layer has no transfer outstanding, so the error cannot
+       reach the sequencer then. The top-level tests check that such an error
+       is discarded and the job ends aborted.
    * - ``PERF_STALL_BANK`` always reads 0.
      - The sequencer starts a layer only after its source bank is free, so
        the bank rule never holds issue. The formal proof of the bank rule

@@ -24,3 +24,6 @@ PNR_CMD = mkdir -p $(PNR_RESULTS) $(PNR_DIR)/reports/asap7/sqb_$(PNR_UNIT)_flat/
   cp $(PNR_RESULTS)/1_synth.sdc $(PNR_RESULTS)/1_2_yosys.sdc && \
   $(PNR_FLOW) OPENROAD_EXE=/usr/local/bin/laypnr SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
     -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+# Equivalence of the routed unit to its RTL, with the macros compared at their pins
+EQCHECK_CMD = tools/eqcheck_unit.sh $(PNR_UNIT) $(PNR_RESULTS)

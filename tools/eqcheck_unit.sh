@@ -1,0 +1,97 @@
+#!/usr/bin/env bash
+# Equivalence of one routed design unit to its RTL
+set -euo pipefail
+
+root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
+unit=${1:?usage: eqcheck_unit.sh UNIT [RESULTS_DIR]}
+results=${2:-$root/build/pnr/results/asap7/sqb_${unit}_flat/base}
+top=sqb_${unit}_flat
+netlist=$(realpath "$results/6_final.v")
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+
+# Keep the inputs one folder below the working folder, because eqcheck refuses them beside it
+work=$(realpath -m "${EQCHECK_DIR:-$root/build/eqcheck}/$unit")
+rm -rf "$work"
+mkdir -p "$work/in"
+cd "$work"
+echo "eqcheck: $unit, netlist $netlist"
+
+# Write the reference from the unit's sources, with the macros as library cells
+sources=()
+while read -r line; do
+  [[ -n "$line" ]] && sources+=("$root/$line")
+done < <(cat "$root/rtl/common.f" "$root"/rtl/"$unit"/*.f)
+sources+=("$root/syn/$top.sv")
+macros=("$lib_dir/fakeram7_64x256.lib" "$lib_dir/fakeram7_2048x39.lib")
+macro_options=()
+for macro in "${macros[@]}"; do
+  macro_options+=(--lib "$macro")
+done
+echo "eqcheck: writing the reference from ${#sources[@]} sources"
+gatesyn ref --top "$top" "${macro_options[@]}" --findings in/ref.found -o in/ref.v "${sources[@]}" \
+  > ref.log 2>&1 || { tail -20 ref.log; exit 1; }
+if grep -qE '^(z|latch|stop) ' in/ref.found; then
+  echo "eqcheck: the reference cannot be proved as written:"
+  grep -E '^(z|latch|stop) ' in/ref.found
+  exit 1
+fi
+
+# Copy the netlist and the slow-corner libraries in
+cp "$netlist" in/net.v
+libraries=()
+for group in AO INVBUF OA SIMPLE; do
+  zcat "$lib_dir"/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib.gz > "in/${group}.lib"
+  libraries+=("in/${group}.lib")
+done
+cp "$lib_dir"/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib in/SEQ.lib
+libraries+=(in/SEQ.lib)
+for macro in "${macros[@]}"; do
+  cp "$macro" in/
+  libraries+=("in/$(basename "$macro")")
+done
+
+# Drop tap and fill cells, which have no function, if the netlist holds any
+physical=$(grep -oE '^\s*(TAPCELL|FILLER|DECAP)[A-Za-z0-9_]*' in/net.v | sort -u | tr -d ' ' | paste -sd, || true)
+
+# Write the job for one treatment of the reference's x values
+write_job() {
+  {
+    echo "input_paths:"
+    echo "  - ['in/ref.v']"
+    echo "  - ['in/net.v']"
+    echo "verilog_design1_top: '$top'"
+    echo "verilog_design2_top: '$top'"
+    echo "liberty_files: [$(printf "'%s', " "${libraries[@]}" | sed 's/, $//')]"
+    echo "mode: replace"
+    echo "golden_x: $1"
+    echo "coarse_cells: true"
+    echo "clock: ['clk']"
+    [[ -n "$physical" ]] && echo "ignored_cells: [${physical}]"
+    echo "report_json: 'report.json'"
+    echo "log_file: 'eqcheck.log'"
+    echo "budget_wall_s: ${EQCHECK_BUDGET_S:-1800}"
+    echo "threads: ${EQCHECK_THREADS:-4}"
+  } > job.yaml
+}
+
+# Prove with every x of the reference free, then, where the reference has x values
+# (a case without a match, an index out of range), with each x taking any value
+prove() {
+  write_job "$1"
+  echo "eqcheck: proving the netlist against the reference (golden_x: $1)"
+  start=$(date +%s)
+  status=0
+  eqcheck --config job.yaml > run.log 2>&1 || status=$?
+  grep -h "Verdict" run.log || tail -5 run.log
+  echo "eqcheck: $unit exit $status after $(($(date +%s) - start)) s"
+}
+
+# Run the proof; only exit 0 is a pass
+prove free
+if [[ $status -ne 0 ]] && grep -qE '^(x|undriven|full_case|parallel_case) ' in/ref.found; then
+  echo "eqcheck: the reference holds don't-care values:"
+  grep -E '^(x|undriven|full_case|parallel_case) ' in/ref.found | sed 's/^/  /'
+  mv run.log run_free.log
+  prove dont_care
+fi
+exit "$status"

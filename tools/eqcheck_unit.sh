@@ -50,6 +50,20 @@ for macro in "${macros[@]}"; do
   libraries+=("in/$(basename "$macro")")
 done
 
+# Rebuild the unit's synthesis stages as hints for the search, if they give the routed design's netlist
+stage_home=$work/synth
+mkdir -p "$stage_home"/{results,reports,logs}/asap7/"$top"/base
+hints=""
+if make --no-print-directory -C "$stage_home" -f "$FLOW_HOME/Makefile" WORK_HOME="$stage_home" \
+    DESIGN_CONFIG="$root/syn/pnr/config.mk" DESIGN_NAME="$top" PNR_TOOL=laypnr \
+    SYNTH_GATESYN_STAGES="$work/in/st" --eval="eqcheck-stages: ; gatesyn --orfs -o $stage_home/$top.v" \
+    eqcheck-stages > synth.log 2>&1 && cmp -s "$stage_home/$top.v" "$results/1_2_yosys.v"; then
+  hints=in/st
+  echo "eqcheck: synthesis stages rebuilt as hints"
+else
+  echo "eqcheck: no hints, because synthesis no longer gives the routed design's netlist"
+fi
+
 # Drop tap and fill cells, which have no function, if the netlist holds any
 physical=$(grep -oE '^\s*(TAPCELL|FILLER|DECAP)[A-Za-z0-9_]*' in/net.v | sort -u | tr -d ' ' | paste -sd, || true)
 
@@ -67,6 +81,7 @@ write_job() {
     echo "coarse_cells: true"
     echo "clock: ['clk']"
     [[ -n "$physical" ]] && echo "ignored_cells: [${physical}]"
+    [[ -n "$hints" ]] && echo "hints: ['$hints']"
     echo "report_json: 'report.json'"
     echo "log_file: 'eqcheck.log'"
     echo "budget_wall_s: ${EQCHECK_BUDGET_S:-1800}"

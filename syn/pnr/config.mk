@@ -25,13 +25,16 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan, with per-unit sizes in units/<unit>.mk
--include $(DESIGN_DIR)/units/$(patsubst sqb_%_flat,%,$(DESIGN_NAME)).mk
+-include $(dir $(DESIGN_CONFIG))units/$(patsubst sqb_%_flat,%,$(DESIGN_NAME)).mk
 export DIE_AREA ?= 0 0 420 420
 export CORE_AREA ?= 5 5 415 415
 export PLACE_DENSITY ?= 0.55
 
 # Time the reset once placement has buffered it
 export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timing.tcl
+
+# Repair hold once more after global route, past the first pass's buffer budget
+export POST_GLOBAL_ROUTE_TCL = $(DESIGN_DIR)/hold_repair.tcl
 
 # Report each corner and the wiring at the end
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/signoff.tcl

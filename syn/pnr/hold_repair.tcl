@@ -1,0 +1,11 @@
+# Hold repair after global route
+
+# Repair hold without a buffer cap, because the pass before clock tree synthesis stops at its
+# budget on units whose inputs feed registers almost directly
+estimate_parasitics -global_routing
+repair_timing -hold -hold_margin 10 -max_buffer_percent 100
+
+# Route again around the new buffers
+global_route -start_incremental
+detailed_placement
+global_route -end_incremental

@@ -4,9 +4,9 @@ set -euo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 unit=${1:?usage: eqcheck_unit.sh UNIT [RESULTS_DIR]}
-results=${2:-$root/build/pnr/results/asap7/sqb_${unit}_flat/base}
+results=$(realpath "${2:-$root/build/pnr/results/asap7/sqb_${unit}_flat/base}")
 top=sqb_${unit}_flat
-netlist=$(realpath "$results/6_final.v")
+netlist=$results/6_final.v
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 
 # Keep the inputs one folder below the working folder, because eqcheck refuses them beside it
@@ -84,15 +84,15 @@ write_job() {
     [[ -n "$hints" ]] && echo "hints: ['$hints']"
     echo "report_json: 'report.json'"
     echo "log_file: 'eqcheck.log'"
-    echo "budget_wall_s: ${EQCHECK_BUDGET_S:-1800}"
+    echo "budget_wall_s: $2"
     echo "threads: ${EQCHECK_THREADS:-4}"
   } > job.yaml
 }
 
-# Prove with every x of the reference free, then, where the reference has x values
-# (a case without a match, an index out of range), with each x taking any value
+# Prove with every x of the reference free, or with each x taking any value, as a case
+# without a match or an index out of range allows
 prove() {
-  write_job "$1"
+  write_job "$1" "$2"
   echo "eqcheck: proving the netlist against the reference (golden_x: $1)"
   start=$(date +%s)
   status=0
@@ -101,12 +101,19 @@ prove() {
   echo "eqcheck: $unit exit $status after $(($(date +%s) - start)) s"
 }
 
-# Run the proof; only exit 0 is a pass
-prove free
-if [[ $status -ne 0 ]] && grep -qE '^(x|undriven|full_case|parallel_case) ' in/ref.found; then
-  echo "eqcheck: the reference holds don't-care values:"
-  grep -E '^(x|undriven|full_case|parallel_case) ' in/ref.found | sed 's/^/  /'
-  mv run.log run_free.log
-  prove dont_care
+# Run the proof; only exit 0 is a pass. Where the reference holds x values the first try is
+# cut short, because the search under free x values tends to run to its budget.
+budget=${EQCHECK_BUDGET_S:-1800}
+x_findings=$(grep -E '^(x|undriven|full_case|parallel_case) ' in/ref.found || true)
+if [[ -z "$x_findings" ]]; then
+  prove free "$budget"
+else
+  prove free "${EQCHECK_FREE_BUDGET_S:-120}"
+  if [[ $status -ne 0 ]]; then
+    echo "eqcheck: the reference holds don't-care values:"
+    echo "$x_findings" | sed 's/^/  /'
+    mv run.log run_free.log
+    prove dont_care "$budget"
+  fi
 fi
 exit "$status"

@@ -3,7 +3,7 @@
 set -euo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
-netlist=$(realpath "${GATE_NETLIST:-$root/build/synth/sqb_top.v}")
+netlist=$(realpath -m "${GATE_NETLIST:-$root/build/synth/sqb_top.v}")
 tests=$(realpath "${GATE_TESTS:-$root/dv/tests/top/test_host.py}")
 cases=${GATE_CASES:-'\.(register_reset_values|bad_descriptors)$'}
 seed=${GATE_SEED:-1}

@@ -6,7 +6,7 @@ LINT_DIR := build/lint
 
 include tools/tools.mk
 
-.PHONY: all lint test test-all test-verilator elab synth pnr mutants formal coverage clean
+.PHONY: all lint test test-all test-verilator elab synth pnr eqcheck gate mutants formal coverage clean
 
 all: lint test elab
 
@@ -50,6 +50,14 @@ synth:
 # Place and route one design unit (PNR_UNIT, wbuf by default) at both corners
 pnr:
 	$(PNR_CMD)
+
+# Prove the routed netlist of PNR_UNIT equal to its RTL
+eqcheck:
+	$(EQCHECK_CMD)
+
+# Run two top-level tests on the synthesized netlist from an unknown state
+gate:
+	$(GATE_CMD)
 
 # Apply each planted fault of the mutant table to a copy and run its unit test
 mutants:

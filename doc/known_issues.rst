@@ -11,12 +11,33 @@ data corruption or hang.
 
    * - Issue
      - Reason
-   * - ``make pnr`` does not exist, so there is no layout, no routed timing
-       at the slow and fast corners, no equivalence check of the routed
-       netlist and no gate-level test. Hold is not repaired (-15.7 ps before
-       layout on flops that capture input ports directly).
-     - The layout flow and its config are not written yet. Hold repair is a
-       layout step.
+   * - The scratchpad unit does not meet the layout targets (best run:
+       setup -94.8 ps at the slow corner, hold -476.1 ps at the slow and
+       -329.8 ps at the fast corner, every net routed, no router DRC
+       violation).
+     - Input ports are timed from the ideal clock, while the scratchpad's
+       registers see 390 to 710 ps of clock tree, so hold repair pads every
+       input and its buffers spoil setup. The 8,064-flop luma beat FIFO also
+       makes the clock tree deep. Fixes: time inputs against a virtual clock
+       with the expected latency, move that FIFO into a RAM, and register
+       the layer fields that the tap walk reads.
+   * - The array unit misses hold at the fast corner by 3.5 ps after layout
+       (setup +199.1 ps slow, +780.8 ps fast, every net routed, no router DRC
+       violation).
+     - A pipeline copy lengthened in detailed routing. A larger hold margin
+       in the post-route repair, or the input timing fix above, is expected
+       to clear it. An experiment with the input fix met every target.
+   * - Layout is taken unit by unit, not as the whole block.
+     - The block synthesizes to about 204,000 cells, past the 40,000 at which
+       the requirements allow it. The host port, sequencer, DMA, weight
+       buffer and post-processing units meet every layout target
+       (``make pnr``), and their routed netlists prove equal to their RTL
+       (``make eqcheck``).
+   * - Equivalence of the host port, DMA, post-processing and scratchpad
+       netlists holds only
+       with an unknown value of the RTL taken as any value.
+     - Their RTL has case arms with no match and reads past the end of an
+       index, and the stricter proof ran out of time.
    * - The reference network figure over the 640x360 pyramid is an estimate.
      - ``make test-all`` runs one full-size scale and scales each layer's
        counter to the other 21 scales by its issue count. This scales each

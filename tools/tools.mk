@@ -26,7 +26,7 @@ PNR_CMD = mkdir -p $(PNR_RESULTS) $(PNR_DIR)/reports/asap7/sqb_$(PNR_UNIT)_flat/
     -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 # Equivalence of the routed unit to its RTL, with the macros compared at their pins
-EQCHECK_CMD = tools/eqcheck_unit.sh $(PNR_UNIT) $(PNR_RESULTS)
+EQUIV_CMD = tools/eqcheck_unit.sh $(PNR_UNIT) $(PNR_RESULTS)
 
 # The synthesized default build from X on the simulator, through reset and two top-level tests
 GATE_NETLIST = build/synth/sqb_top.v

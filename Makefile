@@ -6,7 +6,7 @@ LINT_DIR := build/lint
 
 include tools/tools.mk
 
-.PHONY: all lint test test-all test-verilator elab synth pnr eqcheck gate mutants formal coverage clean
+.PHONY: all lint test test-all test-verilator elab synth pnr equiv gate mutants formal coverage clean
 
 all: lint test elab
 
@@ -52,8 +52,8 @@ pnr:
 	$(PNR_CMD)
 
 # Prove the routed netlist of PNR_UNIT equal to its RTL
-eqcheck:
-	$(EQCHECK_CMD)
+equiv:
+	$(EQUIV_CMD)
 
 # Run two top-level tests on the synthesized netlist from an unknown state
 gate:

@@ -32,7 +32,7 @@ data corruption or hang.
        the requirements allow it. The host port, sequencer, DMA, weight
        buffer and post-processing units meet every layout target
        (``make pnr``), and their routed netlists prove equal to their RTL
-       (``make eqcheck``).
+       (``make equiv``).
    * - Equivalence of the host port, DMA, post-processing and scratchpad
        netlists holds only
        with an unknown value of the RTL taken as any value.

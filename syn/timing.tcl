@@ -13,6 +13,7 @@ foreach pattern {AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz
 }
 read_liberty [file join $lib_dir fakeram7_2048x39.lib]
 read_liberty [file join $lib_dir fakeram7_64x256.lib]
+read_liberty [file join $lib_dir fakeregfile_64x64.lib]
 read_verilog [file join $out_dir sqb_top.v]
 link_design sqb_top
 read_sdc [file join $root syn sqb_top.sdc]

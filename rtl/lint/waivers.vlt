@@ -14,3 +14,6 @@ lint_off -rule SYMRSVDWORD -file "*rtl/common/sqb_ctrl_if.sv" -match "*abort*"
 
 // A macro can be wider than the array it holds; its spare columns are never read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/sqb_ram_1p.sv" -match "*macro_out*"
+
+// A register file column can be wider than the array it holds; its spare bits are never read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/sqb_ram_2p.sv" -match "*macro_out*"

@@ -1,0 +1,29 @@
+// Simulation model of the 64x64 register file macro
+
+module fakeregfile_64x64 (
+    input logic rclk,
+    input logic ren_in,
+    input logic [5:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input logic wclk,
+    input logic wen_in,
+    input logic [5:0] waddr_in,
+    input logic [63:0] wdata_in,
+    input logic [63:0] wmask_in
+);
+  logic [63:0] storage[64];
+
+  // Write the masked bits
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      storage[waddr_in] <= (storage[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // A read of the row written in the same cycle is undefined, so it returns x here
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= (wen_in && (waddr_in == raddr_in)) ? 'x : storage[raddr_in];
+    end
+  end
+endmodule

@@ -22,7 +22,7 @@ while read -r line; do
   [[ -n "$line" ]] && sources+=("$root/$line")
 done < <(cat "$root/rtl/common.f" "$root"/rtl/"$unit"/*.f)
 sources+=("$root/syn/$top.sv")
-macros=("$lib_dir/fakeram7_64x256.lib" "$lib_dir/fakeram7_2048x39.lib")
+macros=("$lib_dir/fakeram7_64x256.lib" "$lib_dir/fakeram7_2048x39.lib" "$lib_dir/fakeregfile_64x64.lib")
 macro_options=()
 for macro in "${macros[@]}"; do
   macro_options+=(--lib "$macro")

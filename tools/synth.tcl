@@ -15,6 +15,7 @@ foreach name {AO OA INVBUF SIMPLE} {
 read_liberty [glob [file join $lib_dir asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]]
 read_liberty [file join $lib_dir fakeram7_2048x39.lib]
 read_liberty [file join $lib_dir fakeram7_64x256.lib]
+read_liberty [file join $lib_dir fakeregfile_64x64.lib]
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # Read the design from the flattened file list
@@ -76,7 +77,7 @@ close $unit_file
 set cell_file [open [file join $out_dir cells.rpt]]
 set cell_text [read $cell_file]
 close $cell_file
-foreach macro {fakeram7_2048x39 fakeram7_64x256} {
+foreach macro {fakeram7_2048x39 fakeram7_64x256 fakeregfile_64x64} {
   set macro_count 0
   regexp "(\\d+)\\s+\[0-9.\]+\\s+$macro" $cell_text match macro_count
   puts "synth: $macro_count x $macro"

@@ -89,8 +89,7 @@ write_job() {
   } > job.yaml
 }
 
-# Prove with every x of the reference free, or with each x taking any value, as a case
-# without a match or an index out of range allows
+# Prove with every x of the reference free; only exit 0 is a pass
 prove() {
   write_job "$1" "$2"
   echo "eqcheck: proving the netlist against the reference (golden_x: $1)"
@@ -101,19 +100,13 @@ prove() {
   echo "eqcheck: $unit exit $status after $(($(date +%s) - start)) s"
 }
 
-# Run the proof; only exit 0 is a pass. Where the reference holds x values the first try is
-# cut short, because the search under free x values tends to run to its budget.
-budget=${EQCHECK_BUDGET_S:-1800}
+# Refuse a reference that holds x values (a case without a match, an index out of range),
+# because it could only be proved with each x taken as any value
 x_findings=$(grep -E '^(x|undriven|full_case|parallel_case) ' in/ref.found || true)
-if [[ -z "$x_findings" ]]; then
-  prove free "$budget"
-else
-  prove free "${EQCHECK_FREE_BUDGET_S:-120}"
-  if [[ $status -ne 0 ]]; then
-    echo "eqcheck: the reference holds don't-care values:"
-    echo "$x_findings" | sed 's/^/  /'
-    mv run.log run_free.log
-    prove dont_care "$budget"
-  fi
+if [[ -n "$x_findings" ]]; then
+  echo "eqcheck: the reference holds x values, fix them in the RTL:"
+  echo "$x_findings" | sed 's/^/  /'
+  exit 1
 fi
+prove free "${EQCHECK_BUDGET_S:-1800}"
 exit "$status"

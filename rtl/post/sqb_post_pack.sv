@@ -33,7 +33,6 @@ module sqb_post_pack
   localparam int unsigned LANE_SHIFT = $clog2(LANES);
   localparam int unsigned OFFSET_W = 5;
   localparam int unsigned WORDS_W = 4;
-  localparam int unsigned FIFO_COUNT_W = $clog2(POST_CREDITS + 1);
   localparam int unsigned PAIR_BITS = SUB_BANKS * WORD_BITS;
 
   typedef struct packed {
@@ -67,7 +66,7 @@ module sqb_post_pack
   logic head_valid;
   pack_entry_t head;
   logic head_pop;
-  logic [FIFO_COUNT_W-1:0] fifo_count;
+  logic queue_busy;
 
   logic out_valid;
   logic out_free;
@@ -132,7 +131,7 @@ module sqb_post_pack
   end
 
   // Queue requests; credits keep the queue from filling
-  sqb_fifo #(
+  sqb_post_queue #(
       .WIDTH($bits(pack_entry_t)),
       .DEPTH(POST_CREDITS)
   ) u_queue (
@@ -144,7 +143,7 @@ module sqb_post_pack
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data (head),
-      .count    (fifo_count)
+      .busy     (queue_busy)
   );
 
   assign out_free = !out_valid || dst.ready;
@@ -194,5 +193,5 @@ module sqb_post_pack
   assign dst.mask = out_mask;
 
   assign retired = dst.valid && dst.ready;
-  assign busy = entry_valid || (fifo_count != '0) || out_valid;
+  assign busy = entry_valid || queue_busy || out_valid;
 endmodule

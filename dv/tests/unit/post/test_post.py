@@ -147,10 +147,12 @@ class PostBench:
         self.ready_rate = ready_rate
         self.dma_ready_rate = dma_ready_rate
         self.dma_drop_on_flush = False
+        self.hold_until = 0
         self.cycle = 0
         self.credits = POST_CREDITS
         self.memory = {}
         self.writes = []
+        self.write_cycles = []
         self.records = {}
         self.accepted = 0
         self.done_queue = []
@@ -184,7 +186,7 @@ class PostBench:
         """Serve the destination port and the candidate DMA for one cycle."""
         dut = self.dut
         rng = self.rng
-        ready = int(rng.random() < self.ready_rate)
+        ready = int(rng.random() < self.ready_rate and self.cycle >= self.hold_until)
         dut.dst_ready.value = ready
         if int(dut.dst_valid.value) and ready:
             self.record_write()
@@ -227,6 +229,7 @@ class PostBench:
             self.memory[key] = (old & ~bits) | (word & bits)
             request.append(key)
         self.writes.append(request)
+        self.write_cycles.append(self.cycle)
 
     @staticmethod
     def garbage(key):
@@ -627,4 +630,25 @@ async def flush_mid_layer(dut):
     await bench.run_layer(layer)
     words = bench.check_map(layer)
     dut._log.info(f"layer after flush: {words} words checked")
+    assert bench.errors == 0, f"{bench.errors} mismatches"
+
+
+@cocotb.test()
+async def queue_drains_one_per_cycle(dut):
+    """A full request queue drains one write per cycle once the destination takes them."""
+    bench = PostBench(dut, random.Random(707), ready_rate=1.0)
+    await bench.start()
+    layer = Layer(bench.rng, bench.lanes, bench.segs, MODE_PLANE, 32, 64, 6, 0, 0)
+    release = bench.cycle + 200
+    bench.hold_until = release
+    await bench.run_layer(layer, issue_gap=0.0)
+    words = bench.check_map(layer)
+    drained = [cycle for cycle in bench.write_cycles if cycle >= release][:POST_CREDITS - 2]
+    dut._log.info(f"released at cycle {release}, first writes after it at {drained[:4]}, "
+                  f"{words} words checked")
+    if bench.write_cycles and bench.write_cycles[0] < release:
+        bench.fail(f"write at cycle {bench.write_cycles[0]} while the destination was held")
+    expected = list(range(release, release + POST_CREDITS - 2))
+    if drained != expected:
+        bench.fail(f"queue drained at cycles {drained}, expected one write in each of {expected}")
     assert bench.errors == 0, f"{bench.errors} mismatches"

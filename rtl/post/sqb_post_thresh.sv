@@ -37,6 +37,8 @@ module sqb_post_thresh
 
   thr_entry_t slots[2][LANES];
   logic load_active;
+  logic load_start;
+  logic load_done;
   logic load_slot;
   logic [THR_AW-1:0] load_addr;
   logic [LANE_W-1:0] issue_count;
@@ -60,6 +62,10 @@ module sqb_post_thresh
   assign tload.loaded = loaded;
   assign tload.released = released;
 
+  // Run one load at a time
+  assign load_start = tload.valid && tload.ready;
+  assign load_done = load_active && thr_rd.rvalid && (write_count == LANE_W'(LANES - 1));
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       load_active <= 1'b0;
@@ -72,27 +78,23 @@ module sqb_post_thresh
         load_active <= 1'b1;
         issue_count <= '0;
         write_count <= '0;
-      end else if (load_active) begin
-        if (issue_count != LANE_W'(LANES)) begin
-          issue_count <= issue_count + 1'b1;
-        end
-        if (thr_rd.rvalid) begin
-          write_count <= write_count + 1'b1;
-          if (write_count == LANE_W'(LANES - 1)) begin
-            load_active <= 1'b0;
-            loaded[load_slot] <= 1'b1;
-          end
+      end else begin
+        issue_count <= issue_count + LANE_W'(thr_rd.req);
+        write_count <= write_count + LANE_W'(load_active && thr_rd.rvalid);
+        if (load_done) begin
+          load_active <= 1'b0;
+          loaded[load_slot] <= 1'b1;
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (tload.valid && tload.ready) begin
+    if (load_start) begin
       load_slot <= tload.slot;
       load_addr <= tload.thr;
-    end else if (thr_rd.req) begin
-      load_addr <= load_addr + 1'b1;
+    end else begin
+      load_addr <= load_addr + THR_AW'(thr_rd.req);
     end
   end
 

@@ -22,6 +22,8 @@ module sqb_post_pool
     output logic absorbed
 );
   localparam int unsigned LINE_AW = $clog2(POOL_LINE);
+  // Give every address a row, so a read never passes the end of the buffer
+  localparam int unsigned LINE_ROWS = 1 << LINE_AW;
 
   logic [DIM_W-1:0] pool_x;
   logic [DIM_W-1:0] pool_y;
@@ -48,7 +50,7 @@ module sqb_post_pool
   assign line_write = !odd_row;
 
   sqb_ram_1p #(
-      .DEPTH(POOL_LINE),
+      .DEPTH(LINE_ROWS),
       .WIDTH(LANES)
   ) u_line (
       .clk(clk),

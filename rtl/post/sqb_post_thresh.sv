@@ -54,8 +54,8 @@ module sqb_post_thresh
   logic [LANES-1:0] a_bits;
   logic [SCORE_LANES-1:0][SCORE_W-1:0] a_scores;
   logic signed [LANES-1:0][ACC_W-1:0] lane_sum;
-  logic [LANES-1:0] bits_next;
-  logic [SCORE_LANES-1:0][SCORE_W-1:0] scores_next;
+  logic [1:0][LANES-1:0] slot_bits;
+  logic [1:0][SCORE_LANES-1:0][SCORE_W-1:0] slot_scores;
 
   // Accept a threshold load
   assign tload.ready = !load_active && !flush;
@@ -110,28 +110,38 @@ module sqb_post_thresh
 
   assign lane_sum = sum.sum;
 
-  // Compare against thresholds or add the bias
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      logic signed [ACC_W-1:0] value;
-      logic signed [ACC_W-1:0] level;
-      value = $signed(lane_sum[l]);
-      level = $signed(slots[sum.tag.slot][l].level);
-      bits_next[l] = slots[sum.tag.slot][l].flip ? (value <= level) : (value >= level);
-    end
-    for (int l = 0; l < SCORE_LANES; l++) begin
-      logic signed [SUM_W-1:0] biased;
-      biased = SUM_W'($signed(lane_sum[l])) + SUM_W'($signed(slots[sum.tag.slot][l].level));
-      if (9'(l) >= cout) begin
-        scores_next[l] = '0;
-      end else if (biased > SUM_W'(32767)) begin
-        scores_next[l] = 16'h7FFF;
-      end else if (biased < -SUM_W'(32768)) begin
-        scores_next[l] = 16'h8000;
-      end else begin
-        scores_next[l] = biased[SCORE_W-1:0];
+  // Compare against thresholds or add the bias, once for each slot
+  // The pixel's slot picks a result only at the end, because the slot bit fans out to every
+  // lane and would otherwise sit in front of the adders.
+  for (genvar s = 0; s < 2; s++) begin : g_slot
+    logic [LANES-1:0] bits_next;
+    logic [SCORE_LANES-1:0][SCORE_W-1:0] scores_next;
+
+    always_comb begin
+      for (int l = 0; l < LANES; l++) begin
+        logic signed [ACC_W-1:0] value;
+        logic signed [ACC_W-1:0] level;
+        value = $signed(lane_sum[l]);
+        level = $signed(slots[s][l].level);
+        bits_next[l] = slots[s][l].flip ? (value <= level) : (value >= level);
+      end
+      for (int l = 0; l < SCORE_LANES; l++) begin
+        logic signed [SUM_W-1:0] biased;
+        biased = SUM_W'($signed(lane_sum[l])) + SUM_W'($signed(slots[s][l].level));
+        if (9'(l) >= cout) begin
+          scores_next[l] = '0;
+        end else if (biased > SUM_W'(32767)) begin
+          scores_next[l] = 16'h7FFF;
+        end else if (biased < -SUM_W'(32768)) begin
+          scores_next[l] = 16'h8000;
+        end else begin
+          scores_next[l] = biased[SCORE_W-1:0];
+        end
       end
     end
+
+    assign slot_bits[s]   = bits_next;
+    assign slot_scores[s] = scores_next;
   end
 
   always_ff @(posedge clk) begin
@@ -152,8 +162,8 @@ module sqb_post_thresh
     a_y <= sum.tag.oy;
     a_group <= sum.tag.group;
     a_drop <= (sum.tag.ox >= conv_w);
-    a_bits <= bits_next;
-    a_scores <= scores_next;
+    a_bits <= slot_bits[sum.tag.slot];
+    a_scores <= slot_scores[sum.tag.slot];
   end
 
   // Mark candidates

@@ -130,11 +130,11 @@ Memories
      - 2,048 x 17
      - One 2048x39 macro.
    * - Pooling line buffer
-     - 320 x ``LANES``
+     - 512 x ``LANES``
      - One 2048x39 macro.
    * - Post-processing queue
-     - ``POST_CREDITS`` entries, 9,548 bits
-     - Flops.
+     - 32 x 308
+     - Five 64x64 register files, each half used.
    * - Other FIFOs, tap tables, per-layer counters
      - small
      - Flops.
@@ -226,6 +226,65 @@ lower-priority client, so bursts leave in priority order.
 Weight slots move through free, loading, ready and in use. A slot becomes
 free when the weight buffer reads the row of its group's last command, and
 threshold slots follow the same cycle in post-processing.
+
+Post-processing
+---------------
+
+A pixel passes through post-processing in a fixed number of cycles unless
+the destination port holds it back. The threshold stage compares each lane
+sum with both slots' thresholds (or adds both slots' biases) and lets the
+pixel's slot pick the result at the end, so the slot bit never sits in front
+of the adders. Pooling ORs each 2x2 block with the help of a line buffer
+that keeps the even row. The packer turns each pixel into one destination
+request and queues it, and only its output register waits on the port.
+
+The request queue must hold every pixel that the credits let into flight,
+because the destination port can refuse requests for as long as the
+read-merge-writes of later groups last. Its depth is therefore
+``POST_CREDITS`` (32), and a shallower queue would need fewer credits. If
+you change ``POST_CREDITS``, keep it a power of two, because the queue
+pointers wrap without a compare.
+
+The queue keeps its entries in a one-read one-write RAM (``sqb_ram_2p``)
+and two more in flops in front of it, so the head always comes from a flop.
+A RAM read is started whenever the flops will have room for its result in
+the next cycle, counting the head that leaves in this cycle, and this keeps
+one request per cycle flowing out of a full queue. An entry skips the RAM
+when the RAM is empty and no read from it is on its way. A full RAM takes no
+write, so a write never meets a read of its own row, whose result the macro
+leaves undefined.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 24 54
+
+   * - Storage
+     - Default size
+     - Where and why
+   * - Request queue
+     - 32 x 308 bits, with 2 x 308 in flops
+     - Five 64x64 register files side by side, each half used, because
+       ``sqb_ram_2p`` maps onto that macro alone. Every entry carries a
+       full SCORE payload of 256 bits.
+   * - Pooling line buffer
+     - 512 x ``LANES`` bits
+     - One 2048x39 macro through ``sqb_ram_1p``. One pooled row needs 320
+       rows, and 512 give every 9-bit address a row of its own, so a read
+       never passes the end. This also places the 8-lane build's buffer in
+       a macro instead of 2,560 flops.
+   * - Candidate queue
+     - 4 x 278 bits
+     - Flops in ``sqb_fifo``. The DMA takes a record at most every four
+       cycles, so a deeper queue would not raise the candidate rate, and
+       four entries are too few for a macro.
+   * - Threshold slots
+     - 2 x ``LANES`` x 17 bits
+     - Flops, because every lane reads both of its entries in the same
+       cycle.
+
+Every branch and index in the unit gives a defined value. The routed
+netlist is proved equal to the RTL with no unknown value taken as free, and
+you must keep it that way when you change the unit.
 
 Teardown
 --------

@@ -21,7 +21,6 @@ bind sqb_post sqb_post_chk u_post_chk (
     .queue_read_ptr (u_pack.u_queue.read_ptr),
     .queue_ahead    (u_pack.u_queue.ahead),
     .queue_fill     (u_pack.u_queue.fill),
-    .queue_pop      (u_pack.u_queue.pop),
     .dst_valid      (dst.valid),
     .dst_ready      (dst.ready),
     .dst_bank       (dst.bank),

@@ -25,7 +25,6 @@ module sqb_post_chk
     input logic [QUEUE_PTR_W-1:0] queue_read_ptr,
     input logic [1:0] queue_ahead,
     input logic queue_fill,
-    input logic queue_pop,
     input logic dst_valid,
     input logic dst_ready,
     input logic dst_bank,
@@ -58,8 +57,7 @@ module sqb_post_chk
   assert property (@(posedge clk) disable iff (!rst_n || flush) queue_ahead <= 2'd2);
 
   a_queue_fill :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      queue_fill && (queue_ahead == 2'd2) |-> queue_pop);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) queue_fill |-> queue_ahead != 2'd2);
 
   // Check the destination request holds while refused
   a_dst_hold :

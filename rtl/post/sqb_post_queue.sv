@@ -30,21 +30,20 @@ module sqb_post_queue #(
 
   logic [AHEAD_W-1:0] ahead;
   logic [AHEAD_W-1:0] ahead_after_pop;
-  logic [WIDTH-1:0] head;
-  logic [WIDTH-1:0] second;
+  logic [1:0][WIDTH-1:0] ahead_data;
+  logic head_index;
+  logic fill_index;
   logic pop;
   logic bypass;
   logic fill;
   logic [WIDTH-1:0] fill_data;
-  logic load_head;
-  logic load_second;
 
   if (DEPTH != (1 << PTR_W)) begin : g_depth_check
     $error("sqb_post_queue: DEPTH must be a power of two");
   end
 
   assign out_valid = (ahead != '0);
-  assign out_data = head;
+  assign out_data = ahead_data[head_index];
   assign pop = out_valid && out_ready;
   assign in_ready = (stored != COUNT_W'(DEPTH));
 
@@ -55,8 +54,7 @@ module sqb_post_queue #(
   assign ram_read = (stored != '0) && (ahead_after_pop < AHEAD_W'(AHEAD));
 
   // Skip the RAM while it is empty and nothing is on its way out of it
-  assign bypass = in_valid && (stored == '0) && !read_pending &&
-      (ahead_after_pop < AHEAD_W'(AHEAD));
+  assign bypass = in_valid && (stored == '0) && !read_pending && (ahead != AHEAD_W'(AHEAD));
 
   // A full RAM takes no write, so a write never meets a read of its own row
   assign ram_write = in_valid && in_ready && !bypass;
@@ -90,26 +88,25 @@ module sqb_post_queue #(
   end
 
   // Fill the flops from the RAM or straight from the input
+  // The flops are used in turn and a pop only moves the head index, so that the destination
+  // ready, which decides the pop late in the cycle, never reaches their wide enables.
   assign fill = read_pending || bypass;
   assign fill_data = read_pending ? ram_data : in_data;
+  assign fill_index = head_index ^ (ahead == AHEAD_W'(1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ahead <= '0;
+      head_index <= 1'b0;
     end else begin
       ahead <= ahead + AHEAD_W'(fill) - AHEAD_W'(pop);
+      head_index <= head_index ^ pop;
     end
   end
 
-  assign load_head   = (ahead == AHEAD_W'(2)) ? pop : (fill && (ahead == '0 || pop));
-  assign load_second = fill && ((ahead == AHEAD_W'(2)) || !pop) && (ahead != '0);
-
   always_ff @(posedge clk) begin
-    if (load_head) begin
-      head <= (ahead == AHEAD_W'(2)) ? second : fill_data;
-    end
-    if (load_second) begin
-      second <= fill_data;
+    if (fill) begin
+      ahead_data[fill_index] <= fill_data;
     end
   end
 

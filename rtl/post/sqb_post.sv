@@ -56,7 +56,16 @@ module sqb_post
   logic dropped;
   logic [CREDIT_W-1:0] credits_owed;
 
-  assign score_mode = (layer.cfg.mode == MODE_SCORE);
+  // Copy the layer's mode
+  // The layer config changes only while post-processing is idle, so the copy is current for
+  // every pixel, and it keeps the config port out of the packer's address path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      score_mode <= 1'b0;
+    end else begin
+      score_mode <= (layer.cfg.mode == MODE_SCORE);
+    end
+  end
 
   sqb_post_thresh u_thresh (
       .clk        (clk),

@@ -55,6 +55,8 @@ module sqb_post_pack
   logic [BASE_W-1:0] row_base_q;
   logic [BASE_W-1:0] pixel_base_q;
   logic [LIN_W-1:0] linear;
+  logic [BASE_W-1:0] pitch_q;
+  logic [3:0] words_q;
   pack_entry_t entry_d;
   pack_entry_t entry_q;
   logic entry_valid;
@@ -77,19 +79,29 @@ module sqb_post_pack
   logic [PAIR_BITS-1:0] pairs;
   logic [WORD_BITS-1:0] lane_word;
   logic [WORD_BITS-1:0] lane_mask;
+  logic [LINE_W-1:0] next_line;
 
   // Place the group within its word
   assign lane_base  = (GRP_W + LANE_SHIFT)'(in_group) << LANE_SHIFT;
   assign group_word = BASE_W'(lane_base >> 5);
+
+  // Copy the layer's pitch and words per pixel
+  // The layer config changes only while post-processing is idle, and the first pixel of the
+  // new layer arrives a dozen cycles later, so the copies are always current. They keep the
+  // config ports out of the address adders.
+  always_ff @(posedge clk) begin
+    pitch_q <= out_pitch;
+    words_q <= gout;
+  end
 
   // Walk the map in pixel order; rows and pixels never skip, so a running sum replaces y*P + x*G
   always_comb begin
     if (in_x == '0 && in_y == '0) begin
       base = group_word;
     end else if (in_x == '0) begin
-      base = row_base_q + out_pitch;
+      base = row_base_q + pitch_q;
     end else begin
-      base = pixel_base_q + BASE_W'(gout);
+      base = pixel_base_q + BASE_W'(words_q);
     end
   end
 
@@ -107,8 +119,8 @@ module sqb_post_pack
   always_comb begin
     entry_d.cand = in_cand;
     entry_d.score = score_mode;
-    entry_d.words = score_mode ? WORDS_W'(gout) : WORDS_W'(1);
-    entry_d.first_bank = map_sub_bank(linear, gout, in_x);
+    entry_d.words = score_mode ? WORDS_W'(words_q) : WORDS_W'(1);
+    entry_d.first_bank = map_sub_bank(linear, words_q, in_x);
     entry_d.low = linear[2:0];
     entry_d.line = map_line(linear);
     entry_d.offset = OFFSET_W'(lane_base);
@@ -160,6 +172,9 @@ module sqb_post_pack
   assign lane_word = WORD_BITS'(head.payload[LANES-1:0]) << head.offset;
   assign lane_mask = WORD_BITS'({LANES{1'b1}}) << head.offset;
 
+  // Step the line once for all sub-banks, so that each bank's carry only selects it
+  assign next_line = head.line + 1'b1;
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       out_valid <= 1'b0;
@@ -178,7 +193,7 @@ module sqb_post_pack
         reach = {1'b0, head.low} + {1'b0, index};
         carry = (reach >= 4'd8);
         out_enable[b] <= ({1'b0, index} < head.words);
-        out_line[b]   <= head.line + LINE_W'(carry);
+        out_line[b]   <= carry ? next_line : head.line;
         out_data[b]   <= head.score ? pairs[WORD_BITS*index+:WORD_BITS] : lane_word;
         out_mask[b]   <= (head.score || head.full) ? '1 : lane_mask;
       end

@@ -238,6 +238,12 @@ of the adders. Pooling ORs each 2x2 block with the help of a line buffer
 that keeps the even row. The packer turns each pixel into one destination
 request and queues it, and only its output register waits on the port.
 
+Post-processing keeps its own copies of the layer mode, pitch and words per
+pixel, one cycle behind the layer config. The sequencer changes the config
+only while post-processing is idle, and the first pixel of a layer arrives
+many cycles later. A testbench that drives the unit alone must follow the
+same rule.
+
 The request queue must hold every pixel that the credits let into flight,
 because the destination port can refuse requests for as long as the
 read-merge-writes of later groups last. Its depth is therefore
@@ -246,10 +252,11 @@ you change ``POST_CREDITS``, keep it a power of two, because the queue
 pointers wrap without a compare.
 
 The queue keeps its entries in a one-read one-write RAM (``sqb_ram_2p``)
-and two more in flops in front of it, so the head always comes from a flop.
-A RAM read is started whenever the flops will have room for its result in
-the next cycle, counting the head that leaves in this cycle, and this keeps
-one request per cycle flowing out of a full queue. An entry skips the RAM
+and two more in flops in front of it. The two flop entries are used in turn,
+so a pop only moves the head index and the destination ready never reaches
+their wide enables. A RAM read is started whenever the flops will have
+room for its result in the next cycle, counting the head that leaves in this
+cycle, and this keeps one request per cycle flowing out of a full queue. An entry skips the RAM
 when the RAM is empty and no read from it is on its way. A full RAM takes no
 write, so a write never meets a read of its own row, whose result the macro
 leaves undefined.
@@ -282,9 +289,10 @@ leaves undefined.
      - Flops, because every lane reads both of its entries in the same
        cycle.
 
-Every branch and index in the unit gives a defined value. The routed
-netlist is proved equal to the RTL with no unknown value taken as free, and
-you must keep it that way when you change the unit.
+Every branch and index in the unit gives a defined value, so the
+equivalence checker compares the routed netlist with an RTL reference that
+holds no unknown value. Keep it that way when you change the unit, because
+the unit's equivalence run refuses a reference with unknown values.
 
 Teardown
 --------

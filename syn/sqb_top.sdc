@@ -6,16 +6,33 @@ set input_min 20
 set output_max [expr {0.30 * $clock_period}]
 set output_min 20
 
+# Ports are timed against the registers of the neighbouring units, which sit behind a
+# clock tree of their own. The 100 ps is the least insertion delay that the unit layouts
+# report at the fast corner (sequencer 99 ps, array 118 ps). One value serves both checks
+# and both corners, so that the output budget of one unit and the input budget of the next
+# add up to the path between their registers. Taking the least keeps output hold met
+# without padding, and inputs are padded only by what a deeper tree adds.
+set port_clock_latency 100
+
 # Define the core clock
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
+# Give the clock the same latency until its tree is built
+set_clock_latency $port_clock_latency [get_clocks clk]
+
+# Time the ports on a virtual clock. Its latency is a source latency, because a network
+# latency is dropped once the clocks are propagated.
+create_clock -name clk_ports -period $clock_period
+set_clock_latency -source $port_clock_latency [get_clocks clk_ports]
+set_clock_uncertainty 50 [get_clocks clk_ports]
+
 # Constrain data inputs and outputs
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay -max $input_max -clock clk_ports $data_inputs
+set_input_delay -min $input_min -clock clk_ports $data_inputs
+set_output_delay -max $output_max -clock clk_ports [all_outputs]
+set_output_delay -min $output_min -clock clk_ports [all_outputs]
 set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 

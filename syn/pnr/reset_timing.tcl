@@ -7,6 +7,6 @@ unset_path_exceptions -from [get_ports rst_n]
 # Constrain the reset as a data input
 set reset_port [get_ports rst_n]
 set clock_period [get_property [get_clocks clk] period]
-set_input_delay -max [expr {0.30 * $clock_period}] -clock clk $reset_port
-set_input_delay -min 20 -clock clk $reset_port
+set_input_delay -max [expr {0.30 * $clock_period}] -clock clk_ports $reset_port
+set_input_delay -min 20 -clock clk_ports $reset_port
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_port

@@ -4,6 +4,7 @@ set failures {}
 
 # Report setup and hold slack at each corner
 foreach corner $::env(CORNERS) {
+  report_clock_latency -clock clk -corner $corner -digits 1
   set setup [worst_slack -max -corner $corner]
   set hold [worst_slack -min -corner $corner]
   puts "signoff: $corner setup slack [format %.1f $setup] ps, hold slack [format %.1f $hold] ps"

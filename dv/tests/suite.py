@@ -67,6 +67,14 @@ SUITE = [
         "random_init": "sqb_top",
     },
     {
+        "name": "top_firmware",
+        "tests": "dv/tests/top/test_firmware.py",
+        "top": "sqb_top",
+        "filelists": DEFAULT,
+        "sources": CHECKERS,
+        "random_init": "sqb_top",
+    },
+    {
         "name": "top_perf",
         "tests": "dv/tests/top/test_perf.py",
         "top": "sqb_top",

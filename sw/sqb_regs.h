@@ -81,6 +81,7 @@
 #define SQB_EVQ_PROD_MASK      0xFFFu
 #define SQB_EVQ_SIZE_MAX       4096u
 #define SQB_FRAME_THRESH_MASK  0xFFFFu
+#define SQB_FRAME_COUNT_MASK   0xFFFFu
 #define SQB_RETRY_MASK         0xFFFFu
 #define SQB_CAND_THRESH_MASK   0xFFFFu
 
@@ -99,6 +100,7 @@
 
 /* AXI responses */
 #define SQB_RESP_OKAY          0u
+#define SQB_RESP_EXOKAY        1u
 #define SQB_RESP_SLVERR        2u
 #define SQB_RESP_DECERR        3u
 

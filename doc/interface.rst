@@ -47,16 +47,61 @@ A typical session looks like this:
    thresholds of your networks through the table windows, and write the
    weights to DRAM at ``WT_BASE``.
 2. Program ``JOB_BASE``, ``JOB_SIZE``, ``EVQ_BASE``, ``EVQ_SIZE``,
-   ``FRAME_THRESH``, ``COAL_TIMEOUT``, ``RETRY``, ``CAND_THRESH`` and
-   ``INT_ENABLE``. Clear the valid bit of every event-queue slot. Then set
-   ``CTRL.ENABLE``.
+   ``FRAME_THRESH``, ``COAL_TIMEOUT``, ``RETRY``, ``WT_BASE``,
+   ``CAND_THRESH`` and ``INT_ENABLE``. Clear the valid bit of every
+   event-queue slot. Then set ``CTRL.ENABLE``. Your consumer positions start
+   at 0, the reset value of ``JOB_PROD`` and ``EVQ_PROD``.
 3. For each scale of a frame, write a descriptor into the ring slot at
    ``JOB_PROD``, make sure the write has reached memory, and write the next
    index to ``JOB_PROD``. The first job of a frame has the frame-start flag
-   set.
-4. On the interrupt, read the event queue from your own consumer position.
-   Handle each entry whose valid bit is set, then clear its valid bit. The
+   set. You can post several descriptors with one ``JOB_PROD`` write.
+4. On the interrupt, read ``INT_STATUS`` and write the value back to clear
+   the bits that you read. Then read the event queue from your own consumer
+   position, handle each entry whose valid bit is set, and clear its valid
+   bit. Clearing before reading the queue matters, because an event written
+   after your last read of the queue then raises the interrupt again. The
    candidate records of a job are in memory before its event is written.
+
+``INT_STATUS.ERROR`` is set when an error event is handed to the event
+writer, before the entry is written (see `Frame interrupt and coalescing`_).
+After an ERROR interrupt you may therefore find the entry missing. It arrives
+when the writer has written it, and its write counts towards
+``FRAME_COUNT`` like any other event, so with ``FRAME_THRESH`` at 1 the FRAME
+interrupt follows.
+
+Changing settings
+~~~~~~~~~~~~~~~~~
+
+You can write most registers at any time. The table lists those whose value
+is in use while the block works, and when a new value takes effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Rule
+   * - ``WT_BASE``, ``CAND_THRESH``
+     - Write them only while ``STATUS.BUSY`` is clear. A running job can use
+       the old value, the new one or both.
+   * - ``JOB_BASE``, ``JOB_SIZE``
+     - See `Job ring`_.
+   * - ``JOB_PROD``
+     - Any time. Write only slot indices below ``JOB_SIZE``.
+   * - ``EVQ_BASE``, ``EVQ_SIZE``
+     - Write them while ``STATUS.EVQ_STOPPED`` is set, before
+       ``CTRL.EVQ_RESTART``, or while ENABLE and BUSY are clear and every
+       event of the posted jobs is in the queue. The write does not change
+       ``EVQ_PROD``, so keep ``EVQ_SIZE`` above it.
+   * - ``FRAME_THRESH``, ``COAL_TIMEOUT``
+     - Any time. To change the timeout, write ``COAL_TIMEOUT`` first and then
+       ``FRAME_THRESH``, which reloads the count and stops the timer, so the
+       new timeout applies from the next event.
+   * - ``RETRY``
+     - Any time. A wait that is in progress can use either value.
+   * - ``INT_ENABLE``
+     - Any time. ``irq`` follows the new mask, and ``INT_STATUS`` bits are
+       set whatever ``INT_ENABLE`` holds.
 
 Ports
 -----
@@ -1232,7 +1277,9 @@ Concurrent requests
    * - Host table write and core read of the table
      - The core goes first and the host access waits. A host write and a
        core read of the same entry may meet in either order, so you must not
-       change an entry or threshold that a posted job uses.
+       change an entry or threshold that a posted job uses. A write to an
+       entry that no posted job uses can be made while a job runs and does
+       not affect it.
    * - Abort and the handover of a completion event in the same cycle
      - The handover wins and the abort finds no job running.
    * - Abort during an error or rejection teardown
@@ -1257,6 +1304,14 @@ Concurrent requests
      - Either order.
    * - ``CTRL.SOFT_RESET`` together with other ``CTRL`` bits
      - The soft reset takes precedence.
+   * - Soft reset while AXI bursts are outstanding
+     - The bursts complete before the reset pulse (see `Soft reset`_).
+   * - ``CTRL.EVQ_RESTART`` and the stop of the event writer
+     - A restart acts only on a stopped writer, so write it after you have
+       read ``STATUS.EVQ_STOPPED`` set.
+   * - ``CTRL.EVQ_RESTART`` while events wait in the block
+     - The kept event goes to slot 0 and the events behind it follow in
+       handover order. None is lost or written twice.
 
 Performance counters
 --------------------

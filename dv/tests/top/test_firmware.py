@@ -537,6 +537,9 @@ async def weight_error_abort_next_job(dut):
     status = await fw.status()
     assert status["HALTED"] and not status["BUSY"], f"status after the error {status}"
     assert status["FRAME_OPEN"], "an AXI error must leave the frame open"
+    await fw.write("DBG_ADDR", hw.DBG_WORD_ADDR(hw.BANK_A, 0, 0))
+    await fw.read("DBG_DATA")
+    assert await fw.read("DBG_ADDR") == 1, "the debug window does not work while halted"
 
     # The next scale waits while halted
     desc, result = session.scale(1, frame_start=0, slot=fw.job_producer)
@@ -695,9 +698,11 @@ async def requests_that_meet(dut):
     while (await fw.status())["BUSY"]:
         await fw.cycles(16)
     fw.clear_queue()
+    producer = await fw.read("EVQ_PROD")
+    assert producer == fw.event_head, f"EVQ_PROD {producer}, firmware head {fw.event_head}"
     await fw.write("EVQ_BASE", fw.event_base)
     await fw.write("EVQ_SIZE", fw.event_slots)
-    fw.event_head = await fw.read("EVQ_PROD")
+    assert await fw.read("EVQ_PROD") == producer, "moving the queue changed EVQ_PROD"
     await fw.control("ENABLE")
     taken = 0
     for burst in range(4):
@@ -815,7 +820,7 @@ async def reset_values(dut):
     await fw.power_on(50_000)
     hw = fw.hw
     documented = specification_registers()
-    for name, (offset, reset) in documented.items():
+    for name, (offset, reset, _) in documented.items():
         assert getattr(hw, name) == offset, f"{name} is 0x{offset:03x} in the specification, " \
             f"0x{getattr(hw, name):03x} in the header"
         if reset is None:
@@ -823,18 +828,33 @@ async def reset_values(dut):
         value = await fw.read(name)
         assert value == reset, f"{name} reads 0x{value:08x} after reset, specification 0x{reset:08x}"
     fw.log.info("fw: %d registers checked against the specification", len(documented))
+
+    # Single-bit fields of CTRL, STATUS and INT_STATUS
+    prefixes = {"CTRL": "CTRL_", "STATUS": "STATUS_", "INT_STATUS": "INT_"}
+    checked = 0
+    for register, prefix in prefixes.items():
+        for bit, field in re.findall(r"\[(\d+)\] (\w+)", documented[register][2]):
+            assert getattr(hw, prefix + field) == 1 << int(bit), f"{register}.{field} is not bit {bit}"
+            checked += 1
+    assert checked == 14, f"{checked} single-bit fields parsed"
+    fields = documented["LAST_ERROR"][2]
+    assert "[7:0] job index" in fields and hw.LAST_ERROR_INDEX_SHIFT == 0 and hw.LAST_ERROR_INDEX_MASK == 0xFF
+    assert "[10:8] client" in fields and hw.LAST_ERROR_CLIENT_SHIFT == 8 and hw.LAST_ERROR_CLIENT_MASK == 7
+    assert "[13:12] AXI response" in fields and hw.LAST_ERROR_RESP_SHIFT == 12
+    assert "[31] set" in fields and hw.LAST_ERROR_SET == 1 << 31
     for index in (0, 31, 63):
         assert await fw.read_at(hw.PERF_LAYER(index)) == 0
 
 
 def specification_registers():
-    """Offset and reset value of every named register in the specification's register map."""
+    """Offset, reset value and field text of every named register in the register map."""
     text = SPEC.read_text()
     table = text.split("Register map", 1)[1].split("``BUILD`` reads", 1)[0]
     registers = {}
-    pattern = re.compile(r"\* - (0x[0-9A-F]+)\n\s+- ``(\w+)``\n\s+- (\w+)\n\s+- (\S+)")
-    for offset, name, _, reset in pattern.findall(table):
+    pattern = re.compile(r"\* - (0x[0-9A-F]+)\n\s+- ``(\w+)``\n\s+- (\w+)\n\s+- (\S+)\n\s+- (.*?)(?=\n\s+\* - |\n\n)",
+                         re.S)
+    for offset, name, _, reset, fields in pattern.findall(table):
         value = int(reset, 0) if reset.startswith("0") else None
-        registers[name] = (int(offset, 16), value)
+        registers[name] = (int(offset, 16), value, " ".join(fields.split()))
     assert len(registers) >= 30, f"only {len(registers)} registers parsed from the specification"
     return registers

@@ -213,13 +213,13 @@ class Firmware:
             for word_index, word in enumerate(words):
                 await self.write_at(hw.OPC_WORD(index, word_index), word)
 
-            # Thresholds, or biases for SCORE
+            # Write thresholds or biases
             values, flips = packer.channel_thresholds(layer, network.thresholds[position])
             for channel, (value, flip) in enumerate(zip(values, flips)):
                 entry = (int(value) & hw.THR_VALUE_MASK) | (hw.THR_FLIP if flip else 0)
                 await self.write_at(hw.THR_ENTRY(layer.thr + channel), entry)
 
-            # Weights in DRAM
+            # Place the weights
             blob = self.layer_weights(layer, network.weights[position])
             assert blob == packer.pack_layer_weights(self.build, layer, network.weights[position]), \
                 f"weights of entry {index} differ between the specification and the model packer"
@@ -453,14 +453,14 @@ async def reference_pyramid(dut):
     await session.bring_up()
     hw = fw.hw
 
-    # Read back one entry and one threshold
+    # Read back an entry and a threshold
     layer = session.network.layers[2]
     assert await fw.read_entry(2) == packer.pack_entry(layer), "opcode entry 2 reads back wrong"
     values, flips = packer.channel_thresholds(layer, session.network.thresholds[2])
     entry = await fw.read_at(hw.THR_ENTRY(layer.thr + 5))
     assert entry == (int(values[5]) & 0xFFFF) | (int(flips[5]) << 16), "threshold reads back wrong"
 
-    # Post the scales one at a time while earlier ones run
+    # Post the scales one at a time
     expected = []
     for number in range(len(PYRAMID)):
         desc, result = session.scale(number, frame_start=int(number == 0), slot=fw.job_producer)
@@ -469,7 +469,7 @@ async def reference_pyramid(dut):
         await fw.post(desc)
         await fw.cycles(300)
 
-    # The frame interrupt fires once all three events are written
+    # Take the frame interrupt after three events
     pending, entries = await fw.service()
     assert pending & hw.INT_FRAME, f"INT_STATUS 0x{pending:x} has no FRAME"
     assert not pending & hw.INT_ERROR, f"INT_STATUS 0x{pending:x} has ERROR"
@@ -493,7 +493,7 @@ async def reference_pyramid(dut):
     assert await fw.read("JOB_CONS") == fw.job_producer
     assert await fw.read("EVQ_PROD") == fw.event_head
 
-    # A second frame of two scales, taken by the coalescing timeout
+    # Run a second frame under the timeout
     await fw.write("COAL_TIMEOUT", 5_000)
     await fw.control("ENABLE")
     second = []
@@ -528,7 +528,7 @@ async def weight_error_abort_next_job(dut):
     session.restore(desc)
     failed_slot = (await fw.post(desc))[0]
 
-    # ERROR is raised at the handover, so the entry can follow the interrupt
+    # Wait for the entry, which can follow the ERROR interrupt
     entries = await fw.events(1)
     assert rule.hits == 1, "the weight read never met the error"
     assert fw.interrupts & hw.INT_ERROR, f"INT_STATUS 0x{fw.interrupts:x} had no ERROR"
@@ -541,7 +541,7 @@ async def weight_error_abort_next_job(dut):
     await fw.read("DBG_DATA")
     assert await fw.read("DBG_ADDR") == 1, "the debug window does not work while halted"
 
-    # The next scale waits while halted
+    # Post the next scale while halted
     desc, result = session.scale(1, frame_start=0, slot=fw.job_producer)
     session.commit(result)
     await fw.post(desc)
@@ -549,7 +549,7 @@ async def weight_error_abort_next_job(dut):
     assert not fw.take_events(), "a job ran while the block was halted"
     assert await fw.read("JOB_CONS") == failed_slot + 1
 
-    # Abort clears the halt and the job appends to the restored frame
+    # Clear the halt with an abort
     fw.log.info("fw: writing ENABLE | ABORT to clear the halt")
     await fw.control("ENABLE", "ABORT")
     (entry,) = await fw.events(1)
@@ -558,7 +558,7 @@ async def weight_error_abort_next_job(dut):
     assert not fw.check_candidates(result.candidates), "candidates after the halt differ"
     assert not (await fw.status())["HALTED"]
 
-    # Abort a running job, then the next one runs
+    # Abort a running job
     desc, result = session.scale(0, frame_start=1, slot=fw.job_producer)
     session.restore(desc)
     aborted_slot = (await fw.post(desc))[0]
@@ -613,7 +613,7 @@ async def event_write_error_restart(dut):
     assert (last_error >> hw.LAST_ERROR_CLIENT_SHIFT) & hw.LAST_ERROR_CLIENT_MASK == hw.CLIENT_EVENT
     assert (last_error >> hw.LAST_ERROR_RESP_SHIFT) & hw.LAST_ERROR_RESP_MASK == hw.RESP_SLVERR
 
-    # Jobs keep running while the writer is stopped
+    # Check that jobs keep running
     for _ in range(200):
         if await fw.read("JOB_CONS") == fw.job_producer:
             break
@@ -621,7 +621,7 @@ async def event_write_error_restart(dut):
     assert await fw.read("JOB_CONS") == fw.job_producer, "jobs stopped with the writer"
     assert not fw.take_events()
 
-    # Move the queue, clear it and restart
+    # Move, clear and restart the queue
     fw.log.info("fw: moving the queue and writing EVQ_RESTART")
     await fw.write("LAST_ERROR", 0)
     assert await fw.read("LAST_ERROR") == 0
@@ -636,7 +636,7 @@ async def event_write_error_restart(dut):
         assert same_event(hw, entry, want), f"{describe(hw, entry)}, expected {describe(hw, want)}"
     assert not (await fw.status())["EVQ_STOPPED"]
 
-    # A restart while the writer runs changes nothing
+    # Restart a running writer
     producer = await fw.read("EVQ_PROD")
     await fw.control("ENABLE", "EVQ_RESTART")
     assert await fw.read("EVQ_PROD") == producer, "EVQ_RESTART moved a running writer"
@@ -658,21 +658,33 @@ async def requests_that_meet(dut):
     await session.bring_up(frame_thresh=1, timeout=0)
     hw = fw.hw
 
-    # Start a long job and wait for its third layer
+    # Read the debug window while the job is accepted
     desc, result = session.scale(0, frame_start=1, slot=fw.job_producer)
     session.commit(result)
+    await fw.write("DBG_ADDR", 0x0200)
     await fw.post(desc)
+    answers = []
+    for _ in range(40):
+        answers.append((await fw.tb.regs.read_raw(hw.DBG_DATA))[1])
+    okays = answers.count(OKAY)
+    assert set(answers) <= {OKAY, SLVERR}, f"debug answers {answers}"
+    assert answers == [OKAY] * okays + [SLVERR] * (len(answers) - okays), \
+        f"an access succeeded after one was refused: {answers}"
+    assert await fw.read("DBG_ADDR") == 0x0200 + okays, "DBG_ADDR does not count the answered reads"
+    fw.log.info("fw: %d debug reads answered before the job was accepted", okays)
+
+    # Wait for the job's third layer
     group = session.weight_group(2, 1)
     await wait_reads(fw, group, group + 64)
     assert (await fw.status())["BUSY"]
 
-    # Debug window access while busy
+    # Access the debug window while busy
     await fw.write("DBG_ADDR", 0x0123)
     assert await fw.read("DBG_DATA", expect=SLVERR) == 0, "DBG_DATA with SLVERR must read 0"
     await fw.write("DBG_DATA", 0xDEADBEEF, expect=SLVERR)
     assert await fw.read("DBG_ADDR") == 0x0123, "a refused access moved DBG_ADDR"
 
-    # Table entries the job does not use
+    # Write unused table entries
     words = [0x12345678, 0x9ABCDEF0, 0x0F0F0F0F, 0xF0F0F0F0]
     for index, word in enumerate(words):
         await fw.write_at(hw.OPC_WORD(40, index), word)
@@ -686,7 +698,8 @@ async def requests_that_meet(dut):
         f"{describe(hw, entry)}, expected {describe(hw, result.event)}"
     assert not fw.check_candidates(result.candidates)
 
-    # Many short events, each taken by the interrupt, so a clear that loses a set would hang
+    # Take many short events by interrupt only
+    # A clear that loses a set in the same cycle leaves an event unannounced, so the wait times out.
     net = small_network(session.rng, fw.build)
     await fw.load_network(net)
     frame = gen.random_frame(session.rng, 6, 6)
@@ -737,8 +750,7 @@ async def abort_near_completion(dut):
     length = fw.tb.cycle - start
     fw.log.info("fw: one job takes about %d cycles", length)
 
-    outcomes = {"done": 0, "aborted": 0}
-    for delay in range(length // 3, length, 8):
+    async def abort_after(delay):
         slot = fw.job_producer
         want = sqbmodel.run_job(fw.build, net, desc, frame, index=slot).event
         await fw.post(desc)
@@ -747,15 +759,28 @@ async def abort_near_completion(dut):
         (entry,) = await fw.events(1, timeout=20_000)
         if hw.EVT_TYPE(entry) == hw.EVT_ABORTED:
             assert same_event(hw, entry, sqbmodel.event_aborted(slot)), f"{describe(hw, entry)}"
-            outcomes["aborted"] += 1
+            kind = "aborted"
         else:
             assert same_event(hw, entry, want), f"delay {delay}: {describe(hw, entry)}"
-            outcomes["done"] += 1
+            kind = "done"
         await fw.cycles(200)
         assert not fw.take_events(), f"delay {delay}: a second event for one job"
         status = await fw.status()
         assert not status["BUSY"] and not status["HALTED"], f"delay {delay}: {status}"
         assert await fw.read("JOB_CONS") == fw.job_producer
+        return kind
+
+    # Sweep coarsely, then cycle by cycle around the first completed job
+    outcomes = {"done": 0, "aborted": 0}
+    boundary = None
+    for delay in range(length // 3, length, 8):
+        kind = await abort_after(delay)
+        outcomes[kind] += 1
+        if kind == "done" and boundary is None:
+            boundary = delay
+    assert boundary is not None, "every abort found the job running"
+    for delay in range(boundary - 16, boundary + 8):
+        outcomes[await abort_after(delay)] += 1
     fw.log.info("fw: abort sweep outcomes %s", outcomes)
     assert outcomes["done"] and outcomes["aborted"], "the sweep missed the end of the job"
     fw.check_bus()
@@ -777,7 +802,8 @@ async def soft_reset_with_reads_outstanding(dut):
     fw.log.info("fw: soft reset with %d reads outstanding", len(fw.dram.read_if.pending))
     await fw.write("CTRL", hw.CTRL_SOFT_RESET | hw.CTRL_ENABLE)
 
-    # The pulse holds the port, so this read returns after it
+    # Wait out the pulse
+    # The port holds its ready signals low during the pulse, so a STATUS read returns after it.
     for _ in range(2000):
         if not (await fw.status())["SOFT_RESET"]:
             break
@@ -789,7 +815,7 @@ async def soft_reset_with_reads_outstanding(dut):
     assert len(fw.dram.reads) == reads, "the block read memory after the soft reset"
     assert not fw.take_events(), "the running job's event survived the soft reset"
 
-    # Registers at reset value, tables kept
+    # Check registers and tables
     for register in ("CTRL", "STATUS", "INT_STATUS", "INT_ENABLE", "JOB_BASE", "JOB_SIZE",
                      "JOB_PROD", "JOB_CONS", "JOB_FETCH", "EVQ_BASE", "EVQ_SIZE", "EVQ_PROD",
                      "FRAME_THRESH", "FRAME_COUNT", "COAL_TIMEOUT", "RETRY", "WT_BASE",
@@ -799,7 +825,7 @@ async def soft_reset_with_reads_outstanding(dut):
     assert int(dut.irq.value) == 0
     assert await fw.read_entry(3) == packer.pack_entry(session.network.layers[3])
 
-    # Reprogram and run the job again
+    # Reprogram and run the job
     fw.event_base = EVENT_QUEUE
     await fw.setup_queues(1, 0, cand_thresh=session.cand_thresh)
     await fw.control("ENABLE")
@@ -829,7 +855,7 @@ async def reset_values(dut):
         assert value == reset, f"{name} reads 0x{value:08x} after reset, specification 0x{reset:08x}"
     fw.log.info("fw: %d registers checked against the specification", len(documented))
 
-    # Single-bit fields of CTRL, STATUS and INT_STATUS
+    # Compare the single-bit fields
     prefixes = {"CTRL": "CTRL_", "STATUS": "STATUS_", "INT_STATUS": "INT_"}
     checked = 0
     for register, prefix in prefixes.items():
@@ -858,3 +884,59 @@ def specification_registers():
         registers[name] = (int(offset, 16), value, " ".join(fields.split()))
     assert len(registers) >= 30, f"only {len(registers)} registers parsed from the specification"
     return registers
+
+
+@cocotb.test()
+async def enable_and_stopped_writer(dut):
+    """Jobs wait for ENABLE, and a stopped writer holds eight events without losing one."""
+    fw = Firmware(dut, seed=78)
+    await fw.power_on(300_000)
+    hw = fw.hw
+    fw.event_slots = 16
+    await fw.setup_queues(frame_thresh=1, timeout=0)
+    bad = fw.descriptor(8, 8, 64, 0, 1)
+
+    # Post while disabled
+    await fw.post(bad, bad)
+    await fw.cycles(1000)
+    ring_reads = [b for b in fw.dram.reads if JOB_RING <= b.address < JOB_RING + 32 * RING_SLOTS]
+    assert not ring_reads, "a descriptor was read while ENABLE was clear"
+    assert await fw.read("JOB_FETCH") == 0
+    await fw.control("ENABLE")
+    entries = await fw.events(2)
+    for entry in entries:
+        assert hw.EVT_TYPE(entry) == hw.EVT_JOB_ERROR and hw.EVT_FAULT(entry) == hw.FAULT_TABLE_START, \
+            describe(hw, entry)
+
+    # Stop the writer on a slot read error
+    rule = fw.dram.inject(fw.event_base, fw.event_base + 4 * fw.event_slots, SLVERR, count=1)
+    first = fw.job_producer
+    await fw.post(*[bad] * (RING_SLOTS - 1))
+    for _ in range(100):
+        if await fw.read("JOB_CONS") == fw.job_producer:
+            break
+        await fw.cycles(100)
+    status = await fw.status()
+    assert rule.hits == 1 and status["EVQ_STOPPED"], f"writer not stopped: {status}"
+    assert await fw.read("JOB_CONS") == fw.job_producer, "jobs stopped before the queue was full"
+
+    # Fill the queue of eight
+    await fw.post(*[bad] * (RING_SLOTS - 1))
+    await fw.cycles(3000)
+    consumed = RING_SLOTS - 1 + (await fw.read("JOB_CONS") - (first + RING_SLOTS - 1)) % RING_SLOTS
+    fw.log.info("fw: %d jobs handed over while the writer is stopped", consumed)
+    assert consumed == 8, f"{consumed} jobs ran with a queue of eight"
+    assert not fw.take_events()
+
+    # Restart and take every event
+    fw.clear_queue()
+    fw.event_head = 0
+    await fw.control("ENABLE", "EVQ_RESTART")
+    entries = await fw.events(2 * (RING_SLOTS - 1))
+    indices = [hw.EVT_INDEX(entry) for entry in entries]
+    want = [(first + n) % RING_SLOTS for n in range(2 * (RING_SLOTS - 1))]
+    assert indices == want, f"event order {indices}, expected {want}"
+    await fw.cycles(500)
+    assert not fw.take_events(), "an event was written twice"
+    assert await fw.read("JOB_CONS") == fw.job_producer
+    fw.check_bus()

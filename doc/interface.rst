@@ -49,8 +49,9 @@ A typical session looks like this:
 2. Program ``JOB_BASE``, ``JOB_SIZE``, ``EVQ_BASE``, ``EVQ_SIZE``,
    ``FRAME_THRESH``, ``COAL_TIMEOUT``, ``RETRY``, ``WT_BASE``,
    ``CAND_THRESH`` and ``INT_ENABLE``. Clear the valid bit of every
-   event-queue slot. Then set ``CTRL.ENABLE``. Your consumer positions start
-   at 0, the reset value of ``JOB_PROD`` and ``EVQ_PROD``.
+   event-queue slot. Then set ``CTRL.ENABLE``. Your ring index and your
+   event-queue read position both start at 0, the reset values of
+   ``JOB_PROD`` and ``EVQ_PROD``.
 3. For each scale of a frame, write a descriptor into the ring slot at
    ``JOB_PROD``, make sure the write has reached memory, and write the next
    index to ``JOB_PROD``. The first job of a frame has the frame-start flag
@@ -62,12 +63,11 @@ A typical session looks like this:
    after your last read of the queue then raises the interrupt again. The
    candidate records of a job are in memory before its event is written.
 
-``INT_STATUS.ERROR`` is set when an error event is handed to the event
-writer, before the entry is written (see `Frame interrupt and coalescing`_).
-After an ERROR interrupt you may therefore find the entry missing. It arrives
-when the writer has written it, and its write counts towards
-``FRAME_COUNT`` like any other event, so with ``FRAME_THRESH`` at 1 the FRAME
-interrupt follows.
+Because ``INT_STATUS.ERROR`` is raised at the handover of an error event
+(see `Frame interrupt and coalescing`_), an ERROR interrupt can arrive before
+its entry is in the queue. The entry follows, and its write counts towards
+``FRAME_COUNT`` like any other event, so with ``FRAME_THRESH`` at 1 a FRAME
+interrupt announces it.
 
 Changing settings
 ~~~~~~~~~~~~~~~~~

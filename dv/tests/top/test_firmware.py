@@ -940,3 +940,49 @@ async def enable_and_stopped_writer(dut):
     assert not fw.take_events(), "an event was written twice"
     assert await fw.read("JOB_CONS") == fw.job_producer
     fw.check_bus()
+
+
+@cocotb.test()
+async def soft_reset_drops_waiting_events(dut):
+    """Soft reset with the writer stopped clears its status and drops the events it held."""
+    fw = Firmware(dut, seed=79)
+    await fw.power_on(200_000)
+    hw = fw.hw
+    fw.event_slots = 16
+    await fw.setup_queues(frame_thresh=1, timeout=0)
+    await fw.control("ENABLE")
+    bad = fw.descriptor(8, 8, 64, 0, 1)
+
+    # Stop the writer with three events held
+    rule = fw.dram.inject(fw.event_base, fw.event_base + 4 * fw.event_slots, SLVERR, count=1)
+    await fw.post(bad, bad, bad)
+    for _ in range(100):
+        if await fw.read("JOB_CONS") == fw.job_producer:
+            break
+        await fw.cycles(100)
+    status = await fw.status()
+    assert rule.hits == 1 and status["EVQ_STOPPED"], f"writer not stopped: {status}"
+    assert await fw.read("LAST_ERROR") & hw.LAST_ERROR_SET
+
+    # Soft reset and wait out the pulse
+    await fw.write("CTRL", hw.CTRL_SOFT_RESET)
+    for _ in range(2000):
+        if not (await fw.status())["SOFT_RESET"]:
+            break
+    for register in ("STATUS", "INT_STATUS", "LAST_ERROR", "EVQ_PROD", "JOB_CONS", "JOB_FETCH"):
+        assert await fw.read(register) == 0, f"{register} is not 0 after the soft reset"
+    assert int(dut.irq.value) == 0
+    writes = len(fw.dram.writes)
+
+    # Reprogram and check that only the new event arrives
+    fw.job_producer = 0
+    await fw.setup_queues(frame_thresh=1, timeout=0)
+    await fw.control("ENABLE")
+    await fw.post(bad)
+    (entry,) = await fw.events(1)
+    assert hw.EVT_INDEX(entry) == 0 and hw.EVT_FAULT(entry) == hw.FAULT_TABLE_START, describe(hw, entry)
+    await fw.cycles(2000)
+    assert not fw.take_events(), "an event from before the soft reset was written"
+    later = [(hex(b.address), b.beats) for b in fw.dram.writes[writes:]]
+    assert later == [(hex(fw.event_base), 1)], f"writes after the soft reset: {later}"
+    fw.check_bus()

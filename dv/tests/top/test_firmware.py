@@ -986,3 +986,186 @@ async def soft_reset_drops_waiting_events(dut):
     later = [(hex(b.address), b.beats) for b in fw.dram.writes[writes:]]
     assert later == [(hex(fw.event_base), 1)], f"writes after the soft reset: {later}"
     fw.check_bus()
+
+
+@cocotb.test()
+async def coalescing_timeout_change(dut):
+    """A new COAL_TIMEOUT written before FRAME_THRESH applies from the next event."""
+    fw = Firmware(dut, seed=80)
+    await fw.power_on(200_000)
+    hw = fw.hw
+    fw.event_slots = 16
+    await fw.setup_queues(frame_thresh=3, timeout=50_000)
+    await fw.write("INT_ENABLE", hw.INT_FRAME)
+    await fw.control("ENABLE")
+    bad = fw.descriptor(8, 8, 64, 0, 1)
+
+    # Start the timer with one event
+    await fw.post(bad)
+    for _ in range(200):
+        if fw.take_events():
+            break
+        await fw.cycles(16)
+    assert len(fw.seen) == 1, "the first event never arrived"
+    await fw.cycles(1000)
+
+    # Shorten the timeout, then stop the timer
+    await fw.write("COAL_TIMEOUT", 2_000)
+    await fw.write("FRAME_THRESH", 3)
+    assert await fw.read("FRAME_COUNT") == 3
+    await fw.cycles(6_000)
+    assert not await fw.read("INT_STATUS") & hw.INT_FRAME, "the stopped timer raised FRAME"
+
+    # Time the next event's timeout from its write response
+    writes = len(fw.dram.writes)
+    await fw.post(bad)
+    await fw.wait_irq(20_000)
+    fired = fw.dram.cycle
+    event_writes = [b for b in fw.dram.writes[writes:] if b.address == fw.event_base]
+    assert len(event_writes) == 1, f"{len(event_writes)} event writes"
+    delay = fired - event_writes[0].cycle
+    fw.log.info("fw: FRAME raised %d cycles after the event's write response", delay)
+    assert 2_000 - 2 <= delay <= 2_000 + 24, f"FRAME raised {delay} cycles after the event"
+    assert await fw.read("INT_STATUS") & hw.INT_FRAME
+    assert await fw.read("FRAME_COUNT") == 3, "the timeout did not reload FRAME_COUNT"
+    fw.check_bus()
+
+
+@cocotb.test()
+async def disable_with_descriptor_fetched(dut):
+    """Clearing ENABLE lets the running job finish and holds the fetched one until ENABLE."""
+    fw = Firmware(dut, seed=81)
+    session = Session(fw, seed=81)
+    await session.bring_up(frame_thresh=1, timeout=0)
+    hw = fw.hw
+    net = small_network(session.rng, fw.build)
+    await fw.load_network(net)
+    frame = gen.random_frame(session.rng, 6, 6)
+    fw.dram.load(FRAMES + 0x80000, packer.place_frame(frame, 6))
+
+    # Post a long job and a short one together
+    long_desc, long_result = session.scale(0, frame_start=1, slot=fw.job_producer)
+    session.commit(long_result)
+    short_desc = fw.descriptor(6, 6, SMALL_NET_ENTRY, 9, 1, frame_base=FRAMES + 0x80000)
+    short_want = sqbmodel.run_job(fw.build, net, short_desc, frame, index=fw.job_producer + 1).event
+    await fw.post(long_desc, short_desc)
+    for _ in range(200):
+        if await fw.read("JOB_FETCH") == 2:
+            break
+        await fw.cycles(32)
+    assert await fw.read("JOB_FETCH") == 2, "the second descriptor was not prefetched"
+
+    # Disable while the first job runs
+    await fw.control()
+    assert (await fw.status())["BUSY"], "the first job ended before ENABLE was cleared"
+    (entry,) = await fw.events(1)
+    assert same_event(hw, entry, long_result.event), \
+        f"{describe(hw, entry)}, expected {describe(hw, long_result.event)}"
+    await fw.cycles(3000)
+    assert not fw.take_events(), "a job started while ENABLE was clear"
+    assert not (await fw.status())["BUSY"]
+    assert await fw.read("JOB_CONS") == 1
+
+    # Enable again
+    await fw.control("ENABLE")
+    (entry,) = await fw.events(1)
+    assert same_event(hw, entry, short_want), f"{describe(hw, entry)}, expected {describe(hw, short_want)}"
+    assert await fw.read("JOB_CONS") == 2
+    fw.check_bus()
+
+
+@cocotb.test()
+async def soft_reset_while_halted(dut):
+    """Soft reset clears a halt and closes the frame, and the debug window works while halted."""
+    fw = Firmware(dut, seed=82)
+    session = Session(fw, seed=82)
+    await session.bring_up(frame_thresh=1, timeout=0)
+    hw = fw.hw
+
+    # Halt on a weight read error
+    low = session.weight_group(1, 1)
+    fw.dram.inject(low, low + 16, SLVERR, count=1)
+    desc, _ = session.scale(1, frame_start=1, slot=fw.job_producer)
+    await fw.post(desc)
+    (entry,) = await fw.events(1)
+    assert hw.EVT_TYPE(entry) == hw.EVT_JOB_ERROR and hw.EVT_SOURCE(entry) == hw.SRC_WEIGHT_READ, \
+        describe(hw, entry)
+    status = await fw.status()
+    assert status["HALTED"] and status["FRAME_OPEN"], f"status after the error {status}"
+
+    # Write and read a word through the debug window
+    address = hw.DBG_WORD_ADDR(hw.BANK_B, 100, 3)
+    await fw.write("DBG_ADDR", address)
+    await fw.write("DBG_DATA", 0xC0FFEE11)
+    await fw.write("DBG_ADDR", address)
+    assert await fw.read("DBG_DATA") == 0xC0FFEE11, "debug write while halted did not stick"
+
+    # Soft reset
+    await fw.write("CTRL", hw.CTRL_SOFT_RESET)
+    for _ in range(2000):
+        if not (await fw.status())["SOFT_RESET"]:
+            break
+    assert await fw.read("STATUS") == 0, "STATUS is not 0 after the soft reset"
+
+    # A job without frame_start now finds the frame closed
+    fw.job_producer = 0
+    await fw.setup_queues(frame_thresh=1, timeout=0)
+    await fw.control("ENABLE")
+    desc, _ = session.scale(2, frame_start=0, slot=0)
+    await fw.post(desc)
+    (entry,) = await fw.events(1)
+    want = sqbmodel.event_error(0, hw.SRC_FRAME_CLOSED)
+    assert same_event(hw, entry, want), f"{describe(hw, entry)}, expected {describe(hw, want)}"
+    assert not (await fw.status())["HALTED"]
+    fw.check_bus()
+
+
+@cocotb.test()
+async def abort_with_writer_stopped(dut):
+    """Abort completes while the event writer is stopped, and its event follows the restart."""
+    fw = Firmware(dut, seed=83)
+    session = Session(fw, seed=83)
+    fw.event_slots = 16
+    await session.bring_up(frame_thresh=1, timeout=0)
+    hw = fw.hw
+    bad = fw.descriptor(8, 8, 64, 0, 1)
+
+    # Stop the writer on a slot read error
+    rule = fw.dram.inject(fw.event_base, fw.event_base + 4 * fw.event_slots, SLVERR, count=1)
+    await fw.post(bad)
+    for _ in range(100):
+        if (await fw.status())["EVQ_STOPPED"]:
+            break
+        await fw.cycles(64)
+    assert rule.hits == 1 and (await fw.status())["EVQ_STOPPED"], "writer not stopped"
+
+    # Abort a long job
+    desc, _ = session.scale(0, frame_start=1, slot=fw.job_producer)
+    aborted_slot = (await fw.post(desc))[0]
+    group = session.weight_group(2, 1)
+    await wait_reads(fw, group, group + 64)
+    await fw.control("ENABLE", "ABORT")
+    for _ in range(200):
+        if await fw.read("JOB_CONS") == fw.job_producer:
+            break
+        await fw.cycles(64)
+    assert await fw.read("JOB_CONS") == fw.job_producer, "the aborted job was not handed over"
+    assert not (await fw.status())["BUSY"]
+
+    # Restart and take both events
+    fw.clear_queue()
+    fw.event_head = 0
+    await fw.control("ENABLE", "EVQ_RESTART")
+    entries = await fw.events(2)
+    assert hw.EVT_TYPE(entries[0]) == hw.EVT_JOB_ERROR, describe(hw, entries[0])
+    assert same_event(hw, entries[1], sqbmodel.event_aborted(aborted_slot)), describe(hw, entries[1])
+
+    # Run the next job
+    desc, result = session.scale(2, frame_start=1, slot=fw.job_producer)
+    session.commit(result)
+    await fw.post(desc)
+    (entry,) = await fw.events(1)
+    assert same_event(hw, entry, result.event), \
+        f"{describe(hw, entry)}, expected {describe(hw, result.event)}"
+    assert not fw.check_candidates(result.candidates)
+    fw.check_bus()

@@ -1300,6 +1300,11 @@ Concurrent requests
        wins over a decrement or reload of ``FRAME_COUNT``.
    * - Clearing ENABLE as a job is accepted
      - The job may start. Wait for BUSY to clear.
+   * - Clearing ENABLE with a descriptor already fetched
+     - The descriptor is kept, and its job starts when you set ENABLE again.
+   * - Abort while the event writer is stopped
+     - The teardown completes and the job-aborted event waits in the block
+       behind the others until you restart the queue.
    * - Register read and write in progress together
      - Either order.
    * - ``CTRL.SOFT_RESET`` together with other ``CTRL`` bits

@@ -8,7 +8,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
 
 import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
-from cocotb.triggers import ClockCycles, First, RisingEdge  # noqa: E402
+from cocotb.triggers import ClockCycles, First, ReadOnly, RisingEdge  # noqa: E402
 
 import sqbmodel  # noqa: E402
 from sqbmodel import gen, packer  # noqa: E402
@@ -1168,4 +1168,137 @@ async def abort_with_writer_stopped(dut):
     assert same_event(hw, entry, result.event), \
         f"{describe(hw, entry)}, expected {describe(hw, result.event)}"
     assert not fw.check_candidates(result.candidates)
+    fw.check_bus()
+
+
+class Handshakes:
+    """Cycle numbers of event write responses, register writes and irq edges."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.responses = []
+        self.addresses = []
+        self.data = []
+        self.irq_edges = []
+        cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.dut
+        last_irq = "0"
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.cycle += 1
+            if str(dut.m_axi_bvalid.value) == "1" and str(dut.m_axi_bready.value) == "1":
+                self.responses.append(self.cycle)
+            if str(dut.s_axil_awvalid.value) == "1" and str(dut.s_axil_awready.value) == "1":
+                self.addresses.append(self.cycle)
+            if str(dut.s_axil_wvalid.value) == "1" and str(dut.s_axil_wready.value) == "1":
+                self.data.append(self.cycle)
+            irq = str(dut.irq.value)
+            if irq != last_irq:
+                self.irq_edges.append((self.cycle, irq))
+                last_irq = irq
+
+    async def wait_until(self, cycle):
+        while self.cycle < cycle:
+            await RisingEdge(self.dut.clk)
+
+
+@cocotb.test()
+async def interrupt_clear_meets_set(dut):
+    """A W1C write of FRAME in the cycle in which an event sets FRAME leaves it set."""
+    fw = Firmware(dut, seed=84)
+    await fw.power_on(400_000)
+    hw = fw.hw
+    fw.event_slots = 16
+    await fw.setup_queues(frame_thresh=1, timeout=0)
+    await fw.write("INT_ENABLE", hw.INT_FRAME)
+    await fw.control("ENABLE")
+    watch = Handshakes(dut)
+    hold = {"on": False}
+
+    def held():
+        while True:
+            yield hold["on"]
+
+    fw.dram.write_if.b_channel.set_pause_generator(held())
+    bad = fw.descriptor(8, 8, 64, 0, 1)
+
+    async def trial(clear_at=None, release_at=None):
+        """Hold an event's write response, then release it and clear FRAME at chosen offsets."""
+        await fw.write("INT_STATUS", hw.INT_FRAME)
+        fw.take_events()
+        hold["on"] = True
+        writes = len(fw.dram.writes)
+        await fw.post(bad)
+        for _ in range(4000):
+            if len(fw.dram.writes) > writes:
+                break
+            await fw.cycles(1)
+        assert len(fw.dram.writes) > writes, "no event write"
+        await fw.cycles(8)
+        start = watch.cycle
+        first_response = len(watch.responses)
+        first_data = len(watch.data)
+        steps = sorted([(release_at, "release"), (clear_at, "clear")],
+                       key=lambda step: -1 if step[0] is None else step[0])
+        clearing = None
+        for offset, kind in steps:
+            if offset is None:
+                continue
+            await watch.wait_until(start + offset)
+            if kind == "release":
+                hold["on"] = False
+            else:
+                clearing = cocotb.start_soon(fw.write("INT_STATUS", hw.INT_FRAME))
+        if release_at is None:
+            hold["on"] = False
+        if clearing is not None:
+            await clearing
+        await fw.cycles(40)
+        response = watch.responses[first_response]
+        written = None
+        if clear_at is not None:
+            written = max(watch.addresses[-1], watch.data[first_data])
+        frame = bool(await fw.read("INT_STATUS") & hw.INT_FRAME)
+        fw.take_events()
+        return response, written, frame
+
+    # Time irq against the write response and against a clear
+    response, _, frame = await trial(release_at=4)
+    rise = [c for c, v in watch.irq_edges if v == "1" and c >= response][0]
+    set_latency = rise - response
+    assert frame
+    clear_start = watch.cycle
+    await fw.write("INT_STATUS", hw.INT_FRAME)
+    written = max(c for c in watch.addresses + watch.data if c > clear_start)
+    fall = [c for c, v in watch.irq_edges if v == "0" and c >= written][0]
+    clear_latency = fall - written
+    same = set_latency - clear_latency
+    fw.log.info("fw: irq rises %d cycles after the response, falls %d after the write, "
+                "so they meet when the write lands %d cycles after the response",
+                set_latency, clear_latency, same)
+
+    # Time the write and the release from a trial with both
+    response, written, _ = await trial(clear_at=30, release_at=4)
+    offset = (written - response) - (30 - 4)
+
+    # Sweep the clear across the response
+    results = []
+    for gap in range(same - 3, same + 4):
+        clear_at = 30
+        release_at = clear_at + offset - gap
+        if release_at < 1:
+            clear_at += 1 - release_at
+            release_at = 1
+        response, written, frame = await trial(clear_at=clear_at, release_at=release_at)
+        results.append((written - response, frame))
+        fw.log.info("fw: clear lands %d cycles after the response, FRAME %d",
+                    written - response, frame)
+    assert any(gap == same for gap, _ in results), f"no trial hit the same cycle: {results}"
+    for gap, frame in results:
+        assert frame == (gap <= same), \
+            f"clear {gap} cycles after the response left FRAME {int(frame)} (same cycle at {same})"
     fw.check_bus()

@@ -1302,3 +1302,43 @@ async def interrupt_clear_meets_set(dut):
         assert frame == (gap <= same), \
             f"clear {gap} cycles after the response left FRAME {int(frame)} (same cycle at {same})"
     fw.check_bus()
+
+
+@cocotb.test()
+async def producer_write_sweep(dut):
+    """A JOB_PROD write at every offset from the previous post reads each descriptor once."""
+    fw = Firmware(dut, seed=85)
+    session = Session(fw, seed=85)
+    fw.event_slots = 16
+    await session.bring_up(frame_thresh=1, timeout=0, watchdog=400_000)
+    hw = fw.hw
+    net = small_network(session.rng, fw.build)
+    await fw.load_network(net)
+    frame = gen.random_frame(session.rng, 4, 4)
+    fw.dram.load(FRAMES, packer.place_frame(frame, 4))
+    bad = fw.descriptor(8, 8, 64, 0, 1)
+    good = fw.descriptor(4, 4, SMALL_NET_ENTRY, 3, 1)
+
+    # Post two jobs a few cycles apart
+    for gap in range(0, 48):
+        reads = len(fw.dram.reads)
+        first = fw.job_producer
+        want = sqbmodel.run_job(fw.build, net, good, frame, index=(first + 1) % RING_SLOTS).event
+        await fw.post(bad)
+        await fw.cycles(gap)
+        await fw.post(good)
+        entries = await fw.events(2, timeout=20_000)
+        assert hw.EVT_INDEX(entries[0]) == first and hw.EVT_TYPE(entries[0]) == hw.EVT_JOB_ERROR, \
+            f"gap {gap}: {describe(hw, entries[0])}"
+        assert same_event(hw, entries[1], want), f"gap {gap}: {describe(hw, entries[1])}"
+
+        # Check each descriptor was read once
+        ring = [b.address for b in fw.dram.reads[reads:]
+                if JOB_RING <= b.address < JOB_RING + hw.DESC_BYTES * RING_SLOTS]
+        slots = sorted((address - JOB_RING) // hw.DESC_BYTES for address in ring)
+        assert slots == sorted([first, (first + 1) % RING_SLOTS]), f"gap {gap}: descriptor reads {slots}"
+    await fw.cycles(500)
+    assert not fw.take_events()
+    assert await fw.read("JOB_CONS") == fw.job_producer
+    fw.log.info("fw: 48 post gaps, every descriptor read once")
+    fw.check_bus()

@@ -1342,3 +1342,42 @@ async def producer_write_sweep(dut):
     assert await fw.read("JOB_CONS") == fw.job_producer
     fw.log.info("fw: 48 post gaps, every descriptor read once")
     fw.check_bus()
+
+
+@cocotb.test()
+async def overflow_raised_on_every_retry(dut):
+    """Each slot read that finds the queue full raises EVQ_OVERFLOW again after a clear."""
+    fw = Firmware(dut, seed=86)
+    await fw.power_on(200_000)
+    hw = fw.hw
+    fw.event_slots = 2
+    await fw.setup_queues(frame_thresh=0, timeout=0, retry=100)
+    await fw.write("INT_ENABLE", hw.INT_EVQ_OVERFLOW)
+    await fw.control("ENABLE")
+    bad = fw.descriptor(8, 8, 64, 0, 1)
+
+    # Fill both slots and leave a third event waiting
+    await fw.post(bad, bad, bad)
+    await fw.wait_irq(20_000)
+    assert (await fw.status())["EVQ_OVERFLOW"]
+    slot_reads = len(fw.dram.reads_in(fw.event_base, fw.event_base + 16))
+
+    # Clear the bit and let the writer retry
+    await fw.write("INT_STATUS", hw.INT_EVQ_OVERFLOW)
+    await fw.cycles(800)
+    retries = len(fw.dram.reads_in(fw.event_base, fw.event_base + 16)) - slot_reads
+    fw.log.info("fw: %d slot reads in 800 cycles with RETRY 100", retries)
+    assert retries >= 2, "the writer stopped retrying"
+    assert await fw.read("INT_STATUS") & hw.INT_EVQ_OVERFLOW, "a retry on a full queue did not raise EVQ_OVERFLOW"
+
+    # Free the slots and take every event
+    entries = fw.take_events()
+    for _ in range(200):
+        entries += fw.take_events()
+        if len(entries) == 3:
+            break
+        await fw.cycles(32)
+    assert [hw.EVT_INDEX(e) for e in entries] == [0, 1, 2], [describe(hw, e) for e in entries]
+    await fw.cycles(300)
+    assert not (await fw.status())["EVQ_OVERFLOW"], "EVQ_OVERFLOW stayed set with room in the queue"
+    fw.check_bus()

@@ -920,7 +920,9 @@ beat that holds slot ``EVQ_PROD``.
   ``STATUS.EVQ_OVERFLOW`` and ``INT_STATUS.EVQ_OVERFLOW``, waits ``RETRY``
   cycles and reads the slot again. It keeps the event, so no event is lost
   or written twice, and clears ``STATUS.EVQ_OVERFLOW`` once it finds the slot
-  clear.
+  clear. Every read that finds the slot valid sets
+  ``INT_STATUS.EVQ_OVERFLOW`` again, so a bit that you clear while the queue
+  is still full returns at the next retry.
 * If the slot read or the event write gets an error response, the writer
   stops with the event kept at its head. It sets ``STATUS.EVQ_STOPPED``,
   ``INT_STATUS.EVQ_FAULT`` and ``LAST_ERROR``. To recover, clear the valid

@@ -45,7 +45,6 @@ class Header:
     SUFFIX = re.compile(r"\b(0[xX][0-9A-Fa-f]+|\d+)[uU]\b")
 
     def __init__(self, path):
-        self.values = {}
         self.skipped = []
         text = path.read_text().replace("\\\n", " ")
         text = re.sub(r"/\*.*?\*/", " ", text, flags=re.S)
@@ -55,16 +54,17 @@ class Header:
             if not body:
                 continue
 
-            # Turn the C expression into Python
+            # Leave out signed casts and conditionals, which Python cannot take as written
             if "?" in body or "int16_t" in body:
                 self.skipped.append(name)
                 continue
+
+            # Turn the C expression into Python
             expression = self.SUFFIX.sub(r"\1", self.CASTS.sub("", body)).replace("/", "//")
             if params:
                 namespace[name] = eval(f"lambda {params[1:-1]}: {expression}", namespace)
             else:
                 namespace[name] = eval(expression, namespace)
-                self.values[name] = namespace[name]
         self.namespace = namespace
 
     def __getattr__(self, name):
@@ -138,7 +138,8 @@ class Firmware:
         self.build = sqbmodel.Build(lanes=self.hw.BUILD_LANES(value),
                                     vec_bits=32 * self.hw.BUILD_VEC_WORDS(value),
                                     spad_depth=self.hw.BUILD_SPAD_DEPTH(value))
-        self.log.info("fw: block 0x%08x, %s", self.hw.ID_VALUE, self.build)
+        self.log.info("fw: block 0x%08x, %s, header macros not evaluated: %s", self.hw.ID_VALUE,
+                      self.build, ", ".join(self.hw.skipped))
 
     async def setup_queues(self, frame_thresh, timeout, retry=64, cand_thresh=0):
         self.tb.jobs.base, self.tb.jobs.size = JOB_RING, RING_SLOTS
@@ -224,8 +225,9 @@ class Firmware:
             assert blob == packer.pack_layer_weights(self.build, layer, network.weights[position]), \
                 f"weights of entry {index} differ between the specification and the model packer"
             self.dram.load(WEIGHTS + 32 * layer.wt, blob)
+        last = network.layers[-1]
         self.log.info("fw: network loaded, weights end at 0x%08x",
-                      WEIGHTS + 32 * packer.assign_weights(network, self.build, network.layers[0].wt))
+                      WEIGHTS + 32 * last.wt + packer.weight_bytes(self.build, last))
 
     async def read_entry(self, index):
         words = [await self.read_at(self.hw.OPC_WORD(index, w)) for w in range(self.hw.OPC_WORDS)]

@@ -21,6 +21,7 @@ module sqb_fifo #(
   localparam int unsigned PTR_W = (BODY_DEPTH > 1) ? $clog2(BODY_DEPTH) : 1;
 
   logic [WIDTH-1:0] storage[BODY_DEPTH];
+  logic [WIDTH-1:0] body_data;
   logic [WIDTH-1:0] head_data;
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] read_ptr;
@@ -66,10 +67,21 @@ module sqb_fifo #(
     end
   end
 
+  // Select the body entry by compare, because a body of 2^n - 1 entries leaves one pointer
+  // value without an entry, and a plain read would be undefined there
+  always_comb begin
+    body_data = storage[0];
+    for (int entry = 1; entry < BODY_DEPTH; entry++) begin
+      if (read_ptr == PTR_W'(entry)) begin
+        body_data = storage[entry];
+      end
+    end
+  end
+
   // Load the head
   always_ff @(posedge clk) begin
     if (take_body) begin
-      head_data <= storage[read_ptr];
+      head_data <= body_data;
     end else if (bypass) begin
       head_data <= in_data;
     end

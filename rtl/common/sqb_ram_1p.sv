@@ -26,7 +26,6 @@ module sqb_ram_1p #(
     localparam int unsigned SEL_W = (TALL_COUNT > 1) ? $clog2(TALL_COUNT) : 1;
     logic [TALL_COUNT-1:0][TALL_BITS-1:0] macro_out;
     logic [SEL_W-1:0] select;
-    logic [SEL_W-1:0] select_q;
     logic [10:0] macro_addr;
     logic [TALL_BITS-1:0] macro_wdata;
 
@@ -49,13 +48,20 @@ module sqb_ram_1p #(
       );
     end
 
-    // Select the macro that was read
-    always_ff @(posedge clk) begin
-      if (enable && !write) begin
-        select_q <= select;
+    // Select the macro that was read. A single macro is read directly, so that no select value
+    // falls past the end.
+    if (TALL_COUNT > 1) begin : g_read_select
+      logic [SEL_W-1:0] select_q;
+
+      always_ff @(posedge clk) begin
+        if (enable && !write) begin
+          select_q <= select;
+        end
       end
+      assign rdata = WIDTH'(macro_out[select_q]);
+    end else begin : g_read_single
+      assign rdata = WIDTH'(macro_out[0]);
     end
-    assign rdata = WIDTH'(macro_out[select_q]);
   end else if (USE_WIDE) begin : g_wide
     // Place 64x256 macros side by side
     logic [WIDE_COUNT*WIDE_BITS-1:0] macro_out;

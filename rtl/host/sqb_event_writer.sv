@@ -212,19 +212,24 @@ module sqb_event_writer
             overflow <= 1'b0;
           end
         end
-        default: state <= WR_IDLE;
+        default: begin
+          state <= WR_IDLE;
+          evq_prod <= '0;
+          slot_req_valid <= 1'b0;
+          write_req_valid <= 1'b0;
+          slot_seen_valid <= 1'b0;
+          overflow <= 1'b0;
+          retry_count <= '0;
+        end
       endcase
     end
   end
 
   // Record the failing access
   always_ff @(posedge clk) begin
-    if (state == WR_SLOT_WAIT && slot_done) begin
-      fault_client <= CL_SLOT;
-      fault_resp   <= slot_done_resp;
-    end else if (state == WR_EVENT_WAIT && write_done) begin
-      fault_client <= CL_EVENT;
-      fault_resp   <= write_done_resp;
+    if ((state == WR_SLOT_WAIT && slot_done) || (state == WR_EVENT_WAIT && write_done)) begin
+      fault_client <= (state == WR_SLOT_WAIT) ? CL_SLOT : CL_EVENT;
+      fault_resp   <= (state == WR_SLOT_WAIT) ? slot_done_resp : write_done_resp;
     end
   end
 
@@ -285,9 +290,9 @@ module sqb_event_writer
         end
         if (written && !coal_running && coal_timeout != '0) begin
           coal_running <= 1'b1;
-          coal_count   <= 32'd1;
-        end else if (coal_running) begin
-          coal_count <= coal_count + 32'd1;
+        end
+        if (coal_running || (written && coal_timeout != '0)) begin
+          coal_count <= coal_running ? coal_count + 32'd1 : 32'd1;
         end
       end
     end

@@ -271,18 +271,15 @@ module sqb_host_regs
 
       case (state)
         ENG_IDLE: begin
-          if (choose_write) begin
-            access_write <= 1'b1;
-            state <= ENG_DECODE;
-          end else if (choose_read) begin
-            access_write <= 1'b0;
+          if (choose_write || choose_read) begin
+            access_write <= choose_write;
             state <= ENG_DECODE;
           end
         end
         ENG_DECODE: begin
           state <= ENG_IDLE;
+          prefer_read <= pick_write;
           if (pick_write) begin
-            prefer_read <= 1'b1;
             if (is_opc || is_thr) begin
               state <= ENG_TABLE;
             end else begin
@@ -301,7 +298,6 @@ module sqb_host_regs
               end
             end
           end else if (pick_read) begin
-            prefer_read <= 1'b0;
             if (is_opc || is_thr) begin
               state <= ENG_TABLE;
             end else if (is_layer) begin
@@ -353,7 +349,15 @@ module sqb_host_regs
             s_axil_rresp <= dbg_rvalid ? RESP_OKAY : RESP_SLVERR;
           end
         end
-        default: state <= ENG_IDLE;
+        default: begin
+          state <= ENG_IDLE;
+          access_write <= 1'b0;
+          prefer_read <= 1'b0;
+          s_axil_bresp <= RESP_OKAY;
+          s_axil_rresp <= RESP_OKAY;
+          s_axil_rdata <= '0;
+          dbg_timer <= '0;
+        end
       endcase
     end
   end

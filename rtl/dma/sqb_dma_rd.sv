@@ -197,12 +197,9 @@ module sqb_dma_rd
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         split_valid[c] <= 1'b0;
-      end else if (JOB_CLIENTS[c] && flush) begin
-        split_valid[c] <= 1'b0;
-      end else if (take) begin
-        split_valid[c] <= 1'b1;
-      end else if (grant[c] && split_final[c]) begin
-        split_valid[c] <= 1'b0;
+      end else if ((JOB_CLIENTS[c] && flush) || take || (grant[c] && split_final[c])) begin
+        // A request is never taken while its client is flushed
+        split_valid[c] <= take;
       end
     end
 
@@ -217,17 +214,19 @@ module sqb_dma_rd
     end
 
     always_ff @(posedge clk) begin
+      if (take || grant[c]) begin
+        split_addr[c] <= take ? req_addr[c][AXI_AW-1:BEAT_SHIFT] :
+            split_addr[c] + BEAT_ADDR_W'(split_burst[c]);
+        split_left[c] <= take ? req_beats[c] : next_left;
+        split_page[c] <= take ? first_page : next_page;
+      end
+    end
+
+    always_ff @(posedge clk) begin
       if (take) begin
-        split_addr[c] <= req_addr[c][AXI_AW-1:BEAT_SHIFT];
-        split_left[c] <= req_beats[c];
-        split_page[c] <= first_page;
         split_burst[c] <= (req_beats[c] < REQ_BEATS_W'(first_cap)) ? BURST_W'(req_beats[c]) :
             first_cap;
         split_final[c] <= (req_beats[c] <= REQ_BEATS_W'(first_cap));
-      end else if (grant[c]) begin
-        split_addr[c] <= split_addr[c] + BEAT_ADDR_W'(split_burst[c]);
-        split_left[c] <= next_left;
-        split_page[c] <= next_page;
       end else if (split_wait[c]) begin
         split_burst[c] <= (split_left[c] < REQ_BEATS_W'(next_cap)) ? BURST_W'(split_left[c]) :
             next_cap;

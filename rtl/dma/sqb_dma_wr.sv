@@ -119,16 +119,17 @@ module sqb_dma_wr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hold_valid   <= 1'b0;
+      hold_valid <= 1'b0;
+    end else if (move || hold_drop || (!aw_shake && (evt_take || cand_take))) begin
+      hold_valid <= !(move || hold_drop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       hold_aw_sent <= 1'b0;
-    end else if (move || hold_drop) begin
-      hold_valid   <= 1'b0;
-      hold_aw_sent <= 1'b0;
-    end else if (aw_shake) begin
-      hold_aw_sent <= 1'b1;
-    end else if (evt_take || cand_take) begin
-      hold_valid   <= 1'b1;
-      hold_aw_sent <= 1'b0;
+    end else if (move || hold_drop || aw_shake || evt_take || cand_take) begin
+      hold_aw_sent <= aw_shake && !(move || hold_drop);
     end
   end
 
@@ -138,24 +139,17 @@ module sqb_dma_wr
       hold.cand  <= 1'b0;
       hold.addr  <= '0;
       hold.beats <= 3'd1;
-    end else if (evt_take) begin
-      hold.cand  <= 1'b0;
-      hold.addr  <= evt_wr.req_addr;
-      hold.beats <= evt_wr.req_beats;
-    end else if (cand_take) begin
-      hold.cand  <= 1'b1;
-      hold.addr  <= cand_wr.req_addr;
-      hold.beats <= cand_wr.req_beats;
+    end else if (evt_take || cand_take) begin
+      hold.cand  <= !evt_take;
+      hold.addr  <= evt_take ? evt_wr.req_addr : cand_wr.req_addr;
+      hold.beats <= evt_take ? evt_wr.req_beats : cand_wr.req_beats;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (evt_take) begin
-      hold.data <= evt_wr.req_data;
-      hold.strb <= evt_wr.req_strb;
-    end else if (cand_take) begin
-      hold.data <= cand_wr.req_data;
-      hold.strb <= cand_wr.req_strb;
+    if (evt_take || cand_take) begin
+      hold.data <= evt_take ? evt_wr.req_data : cand_wr.req_data;
+      hold.strb <= evt_take ? evt_wr.req_strb : cand_wr.req_strb;
     end
   end
 

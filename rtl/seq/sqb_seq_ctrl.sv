@@ -79,6 +79,7 @@ module sqb_seq_ctrl
   } end_cause_e;
 
   job_state_e state;
+  job_state_e run_next;
   end_cause_e cause;
   logic halted;
   logic halt_on_handover;
@@ -118,6 +119,7 @@ module sqb_seq_ctrl
   logic abort_request;
   logic take_job;
   logic start_layer;
+  logic reject_next;
   logic commit;
   logic teardown_done;
   logic event_handover;
@@ -138,6 +140,7 @@ module sqb_seq_ctrl
   assign teardown_idle = drain_idle && wbuf_idle && dma_idle;
   assign start_layer = (state == JOB_NEXT) && next_valid && (next_reason == REJ_NONE) &&
       drain_idle && !dma_err.valid && !abort_request;
+  assign reject_next = (state == JOB_NEXT) && next_valid && (next_reason != REJ_NONE);
   assign commit = (state == JOB_DRAIN) && (wait_count == DRAIN_WAIT[1:0]) && drain_idle &&
       !dma_err.valid && !abort_request;
   assign teardown_done = (state == JOB_TEARDOWN) && (wait_count == DRAIN_WAIT[1:0]) &&
@@ -146,6 +149,22 @@ module sqb_seq_ctrl
   // Accept a job only with room for its event
   assign job.job_ready = (state == JOB_IDLE) && ctrl.enable && !halted && !ctrl.quiesce &&
       job.evt_space;
+
+  // Step a running job that has no error or abort
+  always_comb begin
+    run_next = state;
+    if (state == JOB_FETCH && fetch_count == 2'd2) begin
+      run_next = JOB_NEXT;
+    end else if (reject_next) begin
+      run_next = JOB_TEARDOWN;
+    end else if (start_layer) begin
+      run_next = JOB_RUN;
+    end else if (state == JOB_RUN && issue_valid && issue_cmd.layer_last) begin
+      run_next = JOB_DRAIN;
+    end else if (commit) begin
+      run_next = cfg.last ? JOB_EVENT : JOB_NEXT;
+    end
+  end
 
   // Job state
   always_ff @(posedge clk) begin
@@ -195,36 +214,20 @@ module sqb_seq_ctrl
           end else if (abort_request) begin
             cause <= END_ABORT;
             state <= JOB_TEARDOWN;
-          end else if (state == JOB_FETCH) begin
-            if (fetch_count == 2'd2) begin
-              state <= JOB_NEXT;
-            end
-          end else if (state == JOB_NEXT) begin
-            if (next_valid && next_reason != REJ_NONE) begin
+          end else begin
+            state <= run_next;
+            if (reject_next) begin
               cause <= END_REJECT;
-              state <= JOB_TEARDOWN;
-            end else if (start_layer) begin
-              state <= JOB_RUN;
             end
-          end else if (state == JOB_RUN) begin
-            if (issue_valid && issue_cmd.layer_last) begin
-              state <= JOB_DRAIN;
-            end
-          end else if (commit) begin
-            if (cfg.last) begin
+            if (commit && cfg.last) begin
               event_data <= evt_done(job_ctx.index, cand_count, cand_trunc);
-              state <= JOB_EVENT;
-            end else begin
-              state <= JOB_NEXT;
             end
           end
         end
 
+        // An AXI error seen here belongs to traffic that the teardown discards, so the cause
+        // stays as it was and an abort still ends without a halt
         JOB_TEARDOWN: begin
-          // An AXI error outranks an abort or a rejection already being torn down
-          if (dma_err.valid && cause != END_ERROR) begin
-            cause <= END_ERROR;
-          end
           if (teardown_done) begin
             cand_restore <= 1'b1;
             halt_on_handover <= (cause == END_ERROR);
@@ -244,7 +247,13 @@ module sqb_seq_ctrl
           end
         end
 
-        default: state <= JOB_IDLE;
+        default: begin
+          state <= JOB_IDLE;
+          cause <= END_ABORT;
+          halted <= 1'b0;
+          halt_on_handover <= 1'b0;
+          event_data <= '0;
+        end
       endcase
     end
   end
@@ -259,7 +268,7 @@ module sqb_seq_ctrl
 
   // Capture the first AXI error and the rejected entry
   always_ff @(posedge clk) begin
-    if ((job_running || (state == JOB_TEARDOWN && cause != END_ERROR)) && dma_err.valid) begin
+    if (job_running && dma_err.valid) begin
       error_resp <= dma_err.resp;
       unique case (dma_err.client)
         CL_LUMA:   error_source <= SRC_LUMA_READ;
@@ -295,7 +304,7 @@ module sqb_seq_ctrl
       wait_count <= '0;
     end else if ((state == JOB_RUN && issue_valid && issue_cmd.layer_last) ||
                  (job_running && (dma_err.valid || abort_request)) ||
-                 (state == JOB_NEXT && next_valid && next_reason != REJ_NONE)) begin
+                 reject_next) begin
       wait_count <= '0;
     end else if ((state == JOB_DRAIN || state == JOB_TEARDOWN) &&
                  wait_count != DRAIN_WAIT[1:0]) begin

@@ -168,12 +168,15 @@ module sqb_seq_slots
     logic weight_free;
     logic thr_free;
     logic take;
+    logic load_track;
 
     assign weight_done = weight_loaded[s] || wload.loaded[s];
     assign thr_done = thr_loaded[s] || tload.loaded[s];
     assign weight_free = weight_released[s] || wload.released[s];
     assign thr_free = thr_released[s] || tload.released[s];
     assign take = issue_valid && (issue_cmd.slot == 1'(s));
+    assign load_track = (state[s] == SLOT_LOADING) ||
+        ((state[s] == SLOT_FREE) && launch && (load_slot == 1'(s)));
 
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
@@ -188,13 +191,9 @@ module sqb_seq_slots
           SLOT_FREE: begin
             if (launch && load_slot == 1'(s)) begin
               state[s] <= SLOT_LOADING;
-              weight_loaded[s] <= 1'b0;
-              thr_loaded[s] <= 1'b0;
             end
           end
           SLOT_LOADING: begin
-            weight_loaded[s] <= weight_done;
-            thr_loaded[s] <= thr_done;
             if (weight_done && thr_done) begin
               state[s] <= SLOT_READY;
             end
@@ -220,6 +219,12 @@ module sqb_seq_slots
           end
           default: state[s] <= SLOT_FREE;
         endcase
+
+        // Clear the load flags at launch and follow the loads while loading
+        if (load_track) begin
+          weight_loaded[s] <= (state[s] == SLOT_LOADING) && weight_done;
+          thr_loaded[s] <= (state[s] == SLOT_LOADING) && thr_done;
+        end
       end
     end
 

@@ -64,8 +64,7 @@ folder under ``rtl/`` with a file list.
 The shared package ``sqb_pkg`` holds the widths, field positions, enums and
 the map placement functions. RAMs are reached only through ``sqb_ram_1p``,
 which maps arrays above 4,096 bits to the PDK's single-port macros and keeps
-smaller ones in flops. FIFOs and skid buffers are ``sqb_fifo`` and
-``sqb_skid``.
+smaller ones in flops. FIFOs are ``sqb_fifo``.
 
 Issue pipeline
 --------------

@@ -196,6 +196,12 @@ every pixel already in flight (``POST_CREDITS``), and the bank rule allows
 the layer to read its source. Stall cycles are charged to the first of these
 causes that blocks, which is what the performance counters report.
 
+A layer starts only after its source bank is released, so the bank rule
+never holds a running layer. The wait for the bank falls before the start,
+while the previous layer drains, and the sequencer charges it to the bank
+stall in the cycles in which the next layer is already decoded and
+accepted.
+
 A binary or SCORE pixel takes one credit with its first chunk. A plane tile
 takes its ``SEGS`` credits with its last plane, because its pixels reach
 post-processing only after that plane, and credits taken earlier would have
@@ -241,6 +247,11 @@ path in the sequencer:
    at job start.
 4. Drop the look-ahead context, free both slots and clear the bank flags.
 5. Hand over the event.
+
+An AXI error reported while a teardown already runs belongs to traffic
+that the teardown discards, so it changes neither the event nor the halt.
+This can happen in the first cycle of an abort teardown, because the DMA
+reports an error one cycle after the response arrives.
 
 A halt after an AXI error only blocks the next job's start. Descriptor,
 event-slot and event traffic is not part of a job and is never flushed.

@@ -459,7 +459,7 @@ writes. Reset values are for the default build.
      - ``PERF_STALL_BANK``
      - RO
      - 0
-     - Stall cycles waiting on the bank rule.
+     - Cycles in which the next layer waits for its source bank.
    * - 0x098
      - ``PERF_MAX_GAP``
      - RO
@@ -1275,13 +1275,18 @@ accepted. Each is 32 bits.
      - Cycles from the job's acceptance to its event handover.
    * - ``PERF_ISSUE``
      - Cycles in which one vector was issued to the array.
-   * - ``PERF_STALL_*``
+   * - ``PERF_STALL_WEIGHT``, ``PERF_STALL_INPUT``, ``PERF_STALL_CREDIT``
      - Cycles in which a layer has vectors left to issue and none is
        issued, charged to the first blocking cause in the order weight,
-       input, credit, bank. Weight means the group's weights are not loaded,
+       input, credit. Weight means the group's weights are not loaded,
        input that the input words or luma rows are not ready, credit that
-       post-processing has no room, bank that the source bank is still being
-       written.
+       post-processing has no room.
+   * - ``PERF_STALL_BANK``
+     - Cycles in which the next layer of the job has been decoded and
+       accepted but cannot start, because the previous layer still writes
+       its source bank. They run from the cycle after the previous layer's
+       last vector until the cycle in which its last write is committed.
+       A CONV_PLANE8 layer reads no bank and adds nothing.
    * - ``PERF_MAX_GAP``
      - The largest number of cycles between the last vector of a layer and
        the first vector of the next layer of the job (1 when they are

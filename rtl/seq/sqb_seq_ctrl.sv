@@ -130,6 +130,7 @@ module sqb_seq_ctrl
   logic gap_running;
   logic first_issue_pending;
   logic first_layer;
+  logic bank_wait;
 
   assign abort_request = ctrl.abort || ctrl.quiesce;
   assign job_running = (state == JOB_FETCH) || (state == JOB_NEXT) || (state == JOB_RUN) ||
@@ -247,7 +248,11 @@ module sqb_seq_ctrl
           end
         end
 
+        // The state is reset and only ever takes a listed value, so this arm is never taken.
+        // It still assigns the registers that several arms share, so that synthesis leaves
+        // none of them undefined.
         default: begin
+          /* verilator coverage_block_off */
           state <= JOB_IDLE;
           cause <= END_ABORT;
           halted <= 1'b0;
@@ -424,7 +429,17 @@ module sqb_seq_ctrl
   assign ctrl.perf_start = take_job;
   assign ctrl.perf_run = (state != JOB_IDLE);
   assign ctrl.perf_issue = issue_valid;
-  assign ctrl.perf_stall = loop_stall;
+  assign ctrl.perf_stall = loop_stall | (STALL_CAUSES'(bank_wait) << STALL_BANK);
+
+  // Count a decoded next layer that waits for its source bank to drain
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_wait <= 1'b0;
+    end else begin
+      bank_wait <= (state == JOB_DRAIN) && next_ready && bank_busy[next_cfg.src] &&
+          (next_cfg.mode != MODE_PLANE);
+    end
+  end
 
   // Layer cycles and gaps
   always_ff @(posedge clk) begin

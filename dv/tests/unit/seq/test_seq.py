@@ -17,6 +17,9 @@ LAYER_CYCLES = 100
 # The harness already holds the threshold release 8 cycles behind the weights, so 42 more
 # puts it 50 behind
 THR_LAG = 42
+# Cycles that post-processing stays busy after a layer's last issue, well past the harness's
+# own drain latency and credit delay
+BANK_HOLD = 60
 
 
 class Bench:
@@ -37,6 +40,7 @@ class Bench:
         self.closes = 0
         self.job_starts = 0
         self.stalls = [0, 0, 0, 0]
+        self.post_holds = []
         self.luma_violations = []
         self.releases = []
         self.table = {}
@@ -106,6 +110,7 @@ class Bench:
             self.restores += int(dut.cand_restore.value)
             self.closes += int(dut.frame_close.value)
             self.job_starts += int(dut.job_start.value)
+            self.post_holds.append(int(dut.post_hold.value))
             stall = int(dut.perf_stall.value)
             for cause in range(4):
                 self.stalls[cause] += (stall >> cause) & 1
@@ -325,6 +330,75 @@ async def credit_limit(dut):
     assert data == model.evt_done(0, 0, 0)
     layers, _ = model.decode(bench.table, 0, 16, 8, WT_BASE)
     check_stream(bench, layers)
+
+
+@cocotb.test()
+async def bank_stall_counts_drain_wait(dut):
+    """A decoded next layer that waits for its source bank is charged to the bank stall."""
+    entries = [
+        entry(OP_BIN, k=3, s=1, cin=32, cout=32, src=0, dst=1, wt=0x10, thr=0),
+        entry(OP_BIN, k=1, s=1, cin=32, cout=32, src=1, dst=0, wt=0x80, thr=32, last=1),
+    ]
+    bench = Bench(dut)
+    await bench.start()
+    await bench.write_table(0, entries)
+    layers, _ = model.decode(bench.table, 0, 8, 8, WT_BASE)
+    cocotb.start_soon(bench.post_job(width=8, height=8, wait=False))
+
+    # Hold post-processing busy from the first layer's start to past its last issue
+    await bench.wait_until(lambda: len(bench.layers) == 1, "first layer start")
+    dut.post_hold.value = 1
+    await bench.wait_until(lambda: any(command[8] for _, command, _ in bench.issues),
+                           "last issue of the first layer")
+    await ClockCycles(dut.clk, BANK_HOLD)
+    dut.post_hold.value = 0
+    data = await bench.wait_event()
+    assert data == model.evt_done(0, 0, 0), f"event {data:#x}"
+    check_stream(bench, layers)
+
+    # Check that the second layer was decoded before the drain began
+    last_issue = next(cycle for cycle, command, _ in bench.issues if command[8])
+    second_load = model.group_loads(layers)[layers[0]["groups"]][0]
+    load_cycle = next(cycle for cycle, _, addr, _ in bench.wloads if addr == second_load)
+    assert load_cycle < last_issue, \
+        f"second layer loaded at cycle {load_cycle}, after the last issue at {last_issue}"
+
+    # Expect one stall cycle from the cycle after the last issue to the bank release
+    release = next(cycle for cycle, hold in enumerate(bench.post_holds, 1)
+                   if cycle > last_issue and not hold)
+    expected = release - last_issue
+    dut._log.info("last issue at cycle %d, bank released at %d, bank stall %d cycles",
+                  last_issue, release, bench.stalls[3])
+    assert bench.stalls[3] == expected, \
+        f"bank stall {bench.stalls[3]} cycles, expected {expected}"
+
+
+@cocotb.test()
+async def error_after_abort_is_discarded(dut):
+    """An error reported in the first cycle of an abort teardown leaves the job aborted."""
+    bench = Bench(dut)
+    await bench.start()
+    await start_abortable(dut, bench, 11)
+    await ClockCycles(dut.clk, 60)
+
+    # Abort, then raise a weight read error in the first teardown cycle
+    dut.abort.value = 1
+    await RisingEdge(dut.clk)
+    dut.abort.value = 0
+    dut.err_client.value = model.CL_WEIGHT
+    dut.err_resp.value = 2
+    dut.err_valid.value = 1
+    await ReadOnly()
+    assert int(dut.flush.value) == 1, "error not inside the teardown"
+    await RisingEdge(dut.clk)
+    dut.err_valid.value = 0
+
+    data = await bench.wait_event()
+    assert data == model.evt_aborted(11), f"event {data:#x}"
+    await bench.idle(5)
+    assert int(dut.halted.value) == 0, "halted after an aborted job"
+    await run_clean_job(dut, bench, 12)
+    dut._log.info("error during the abort teardown discarded, next job done")
 
 
 async def expect_rejection(dut, bench, entries, width, height, index, start=0):

@@ -212,7 +212,11 @@ module sqb_event_writer
             overflow <= 1'b0;
           end
         end
+        // The state is reset and only ever takes a listed value, so this arm is never taken.
+        // It still assigns the registers that several arms share, so that synthesis leaves
+        // none of them undefined.
         default: begin
+          /* verilator coverage_block_off */
           state <= WR_IDLE;
           evq_prod <= '0;
           slot_req_valid <= 1'b0;
@@ -291,8 +295,10 @@ module sqb_event_writer
         if (written && !coal_running && coal_timeout != '0) begin
           coal_running <= 1'b1;
         end
-        if (coal_running || (written && coal_timeout != '0)) begin
-          coal_count <= coal_running ? coal_count + 32'd1 : 32'd1;
+        if (coal_running) begin
+          coal_count <= coal_count + 32'd1;
+        end else if (written && coal_timeout != '0) begin
+          coal_count <= 32'd1;
         end
       end
     end

@@ -297,7 +297,7 @@ module sqb_host_regs
                 s_axil_bresp <= RESP_SLVERR;
               end
             end
-          end else if (pick_read) begin
+          end else begin
             if (is_opc || is_thr) begin
               state <= ENG_TABLE;
             end else if (is_layer) begin
@@ -349,7 +349,11 @@ module sqb_host_regs
             s_axil_rresp <= dbg_rvalid ? RESP_OKAY : RESP_SLVERR;
           end
         end
+        // The state is reset and only ever takes a listed value, so this arm is never taken.
+        // It still assigns the registers that several arms share, so that synthesis leaves
+        // none of them undefined.
         default: begin
+          /* verilator coverage_block_off */
           state <= ENG_IDLE;
           access_write <= 1'b0;
           prefer_read <= 1'b0;

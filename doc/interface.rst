@@ -1237,6 +1237,11 @@ Concurrent requests
      - The handover wins and the abort finds no job running.
    * - Abort during an error or rejection teardown
      - Absorbed (see `Abort and halt`_).
+   * - Abort and an error response to the running job's traffic within a
+       cycle of each other
+     - The order is free. Either the job posts a job-error event and the
+       block halts, or it posts a job-aborted event and the error is
+       discarded. Read the event to see which.
    * - ``JOB_PROD`` write and a fetch decision in the same cycle
      - The fetch uses the old value. The new descriptor is fetched in a
        later cycle, so no posted descriptor is missed.

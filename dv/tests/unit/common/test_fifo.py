@@ -1,4 +1,4 @@
-"""FIFO and skid buffer against a Python queue"""
+"""FIFO against a Python queue"""
 
 import random
 from collections import deque

@@ -55,7 +55,7 @@ pnr:
 equiv:
 	$(EQUIV_CMD)
 
-# Run two top-level tests on the synthesized netlist from an unknown state
+# Run the register tests and one network on the synthesized netlist from an unknown state
 gate:
 	$(GATE_CMD)
 

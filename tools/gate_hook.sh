@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
-# Gate-level run of one top-level test on Poppy
+# Gate-level tests on Poppy
 set -euo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 netlist=$(realpath -m "${GATE_NETLIST:-$root/build/synth/sqb_top.v}")
-tests=$(realpath "${GATE_TESTS:-$root/dv/tests/top/test_host.py}")
-cases=${GATE_CASES:-'\.(register_reset_values|bad_descriptors)$'}
+test_dir=$root/dv/tests/top
+default_cases='test_host.register_reset_values test_host.bad_descriptors test_gate.network_end_to_end'
+cases=${GATE_CASES:-$default_cases}
 seed=${GATE_SEED:-1}
+limit=${GATE_TIMEOUT:-3600}
 build_dir=${GATE_BUILD_DIR:-$root/build/gate}
 cell_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
 
@@ -31,47 +33,67 @@ mkdir -p "$build_dir"
 } > "$build_dir/sources.f"
 echo "gate: $(basename "$netlist") with $(($(wc -l < "$build_dir/sources.f") - 1)) model files"
 
-# Set up cocotb for the test module
-module=$(basename "$tests" .py)
-export PYTHONPATH="$(dirname "$tests"):$root/dv:$root/dv/model:$root/dv/tb${PYTHONPATH:+:$PYTHONPATH}"
-export COCOTB_TEST_MODULES="$module"
+# Select the modules and cases, all in one simulator run
+modules=$(for case in $cases; do echo "${case%%.*}"; done | awk '!seen[$0]++' | paste -sd, -)
+filter="^($(echo $cases | sed 's/\./\\./g; s/ /|/g'))\$"
+echo "$cases" | tr ' ' '\n' > "$build_dir/expected.txt"
+
+# Set up cocotb
+export PYTHONPATH="$test_dir:$root/dv:$root/dv/model:$root/dv/tb${PYTHONPATH:+:$PYTHONPATH}"
+export COCOTB_TEST_MODULES="$modules"
 export COCOTB_TOPLEVEL=sqb_top
-export COCOTB_TEST_FILTER="$cases"
+export COCOTB_TEST_FILTER="$filter"
 export COCOTB_RANDOM_SEED="$seed"
 export COCOTB_RESULTS_FILE="$build_dir/results.xml"
 export PYGPI_PYTHON_BIN="$(command -v python3)"
 export GPI_USERS="$(cocotb-config --libpython);$(python3 -m cocotb_tools.config --pygpi-entry-point)"
 vpi_lib=$(cocotb-config --lib-name-path vpi icarus)
 
-# Run from X with zero-delay cells, because no delays are annotated
-echo "gate: running $module ($cases), log in $build_dir/sim.log"
+# Run from X with zero-delay cells, because no delays are annotated, and echo the test progress
+echo "gate: running $(wc -l < "$build_dir/expected.txt") cases from $modules, log in $build_dir/sim.log"
 start=$(date +%s)
 cd "$build_dir"
-status=0
-poppy sim --timescale 1ns/1ps -nospecify -vpi "$vpi_lib" -f "$build_dir/sources.f" \
-  --top sqb_top --seed "$seed" > "$build_dir/sim.log" 2>&1 || status=$?
+set +e
+timeout "$limit" poppy sim --timescale 1ns/1ps -nospecify -vpi "$vpi_lib" -f "$build_dir/sources.f" \
+  --top sqb_top --seed "$seed" 2>&1 | tee "$build_dir/sim.log" | awk '
+  $3 ~ /^cocotb\.(tb|regression)$/ && $1 ~ /ns$/ && $4 !~ /^\*/ {
+    message = $0
+    sub(/^ *[^ ]+ +[^ ]+ +[^ ]+ +/, "", message)
+    level = $2 == "INFO" ? "" : $2 " "
+    printf "gate: %12s  %s%s\n", $1, level, message
+    fflush()
+  }'
+status=${PIPESTATUS[0]}
+set -e
+if [[ $status -eq 124 ]]; then
+  echo "gate: the simulator ran past $limit s and was stopped"
+fi
 echo "gate: simulator exited $status after $(($(date +%s) - start)) s"
 
 # Read the results, since a failed cocotb test still exits 0
-python3 - "$build_dir/results.xml" "$status" <<'EOF'
+python3 - "$build_dir/results.xml" "$build_dir/expected.txt" "$status" <<'EOF'
 import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
-results, status = Path(sys.argv[1]), int(sys.argv[2])
-if not results.exists():
+results, expected, status = Path(sys.argv[1]), Path(sys.argv[2]), int(sys.argv[3])
+wanted = expected.read_text().split()
+seen = {}
+if results.exists():
+    for case in ElementTree.parse(results).iter("testcase"):
+        name = f"{case.get('classname')}.{case.get('name')}"
+        bad = any(case.find(tag) is not None for tag in ("failure", "error", "skipped"))
+        seen[name] = ("FAIL" if bad else "pass", float(case.get("time", 0)))
+else:
     print("gate: no results file")
-    sys.exit(1)
-passed = failed = 0
-for case in ElementTree.parse(results).iter("testcase"):
-    if case.find("skipped") is not None:
-        continue
-    bad = case.find("failure") is not None or case.find("error") is not None
-    print(f"  {'FAIL' if bad else 'pass'} {case.get('name')} ({float(case.get('time', 0)):.0f} s)")
-    failed += bad
-    passed += not bad
-if status != 0 and failed == 0:
-    failed = 1
-print(f"gate: {passed} passed, {failed} failed")
-sys.exit(1 if failed or passed == 0 else 0)
+passed = 0
+for name in wanted:
+    verdict, seconds = seen.get(name, ("MISSING", 0.0))
+    print(f"  {verdict} {name} ({seconds:.0f} s)")
+    passed += verdict == "pass"
+extra = sorted(set(seen) - set(wanted))
+for name in extra:
+    print(f"  UNEXPECTED {name}")
+print(f"gate: {passed} of {len(wanted)} cases passed, simulator status {status}")
+sys.exit(0 if passed == len(wanted) and not extra and status == 0 else 1)
 EOF

@@ -49,20 +49,26 @@ export PYGPI_PYTHON_BIN="$(command -v python3)"
 export GPI_USERS="$(cocotb-config --libpython);$(python3 -m cocotb_tools.config --pygpi-entry-point)"
 vpi_lib=$(cocotb-config --lib-name-path vpi icarus)
 
+# Echo the testbench and regression lines of the log as they arrive
+progress() {
+  local line level
+  local pattern='^ *([0-9.]+ns) +(INFO|WARNING|ERROR) +cocotb\.(tb|regression) +([^* ].*)$'
+  while IFS= read -r line; do
+    if [[ $line =~ $pattern ]]; then
+      level=${BASH_REMATCH[2]}
+      [[ $level == INFO ]] && level="" || level="$level "
+      printf 'gate: %12s  %s%s\n' "${BASH_REMATCH[1]}" "$level" "${BASH_REMATCH[4]}"
+    fi
+  done
+}
+
 # Run from X with zero-delay cells, because no delays are annotated, and echo the test progress
 echo "gate: running $(wc -l < "$build_dir/expected.txt") cases from $modules, log in $build_dir/sim.log"
 start=$(date +%s)
 cd "$build_dir"
 set +e
 timeout "$limit" poppy sim --timescale 1ns/1ps -nospecify -vpi "$vpi_lib" -f "$build_dir/sources.f" \
-  --top sqb_top --seed "$seed" 2>&1 | tee "$build_dir/sim.log" | awk '
-  $3 ~ /^cocotb\.(tb|regression)$/ && $1 ~ /ns$/ && $4 !~ /^\*/ {
-    message = $0
-    sub(/^ *[^ ]+ +[^ ]+ +[^ ]+ +/, "", message)
-    level = $2 == "INFO" ? "" : $2 " "
-    printf "gate: %12s  %s%s\n", $1, level, message
-    fflush()
-  }'
+  --top sqb_top --seed "$seed" 2>&1 | tee "$build_dir/sim.log" | progress
 status=${PIPESTATUS[0]}
 set -e
 if [[ $status -eq 124 ]]; then

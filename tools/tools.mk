@@ -28,6 +28,6 @@ PNR_CMD = mkdir -p $(PNR_RESULTS) $(PNR_DIR)/reports/asap7/sqb_$(PNR_UNIT)_flat/
 # Equivalence of the routed unit to its RTL, with the macros compared at their pins
 EQUIV_CMD = tools/eqcheck_unit.sh $(PNR_UNIT) $(PNR_RESULTS)
 
-# The synthesized default build from X on the simulator: two register and job-ring tests, then one network
+# The synthesized default build from X: two register and job-ring tests, then one network
 GATE_NETLIST = build/synth/sqb_top.v
 GATE_CMD = GATE_NETLIST=$(GATE_NETLIST) tools/gate_hook.sh

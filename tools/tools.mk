@@ -11,7 +11,8 @@ SYNTH_CMD = gatesyn tools/synth.tcl
 
 # Layout of one design unit: synthesis into the flow's netlist, then the stock flow on the router
 PNR_UNIT ?= wbuf
-PNR_DIR := $(CURDIR)/build/pnr
+PNR_DIR ?= build/pnr
+override PNR_DIR := $(abspath $(PNR_DIR))
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_DIR) \
   DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=sqb_$(PNR_UNIT)_flat
 PNR_RESULTS = $(PNR_DIR)/results/asap7/sqb_$(PNR_UNIT)_flat/base

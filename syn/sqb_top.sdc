@@ -7,11 +7,12 @@ set output_max [expr {0.30 * $clock_period}]
 set output_min 20
 
 # Ports are timed against the registers of the neighbouring units, which sit behind a
-# clock tree of their own. The 100 ps is the least insertion delay that the unit layouts
-# report at the fast corner (sequencer 99 ps, array 118 ps). One value serves both checks
-# and both corners, so that the output budget of one unit and the input budget of the next
-# add up to the path between their registers. Taking the least keeps output hold met
-# without padding, and inputs are padded only by what a deeper tree adds.
+# clock tree of their own. The unit layouts report 69 to 144 ps of insertion delay at the
+# fast corner, and the weight buffer 188 to 270 ps, so 100 ps sits near the low end. One
+# value serves both checks and both corners, so that the output budget of one unit and the
+# input budget of the next add up to the path between their registers. A value near the
+# least keeps the hold padding of outputs small, and inputs are padded only by what a
+# deeper tree adds.
 set port_clock_latency 100
 
 # Define the core clock

@@ -75,6 +75,14 @@ SUITE = [
         "random_init": "sqb_top",
     },
     {
+        "name": "top_gate",
+        "tests": "dv/tests/top/test_gate.py",
+        "top": "sqb_top",
+        "filelists": DEFAULT,
+        "sources": CHECKERS,
+        "random_init": "sqb_top",
+    },
+    {
         "name": "top_perf",
         "tests": "dv/tests/top/test_perf.py",
         "top": "sqb_top",

@@ -65,7 +65,8 @@ module sqb_luma_fill
   logic fifo_out_valid;
   logic fifo_pop;
   logic [AXI_DW-1:0] fifo_head;
-  logic [CREDIT_W-1:0] fifo_count;
+  logic fifo_empty;
+  logic popped;
   logic fifo_rst_n;
 
   // Quad emitter
@@ -81,7 +82,7 @@ module sqb_luma_fill
   logic [3:0] emit_offset;
   logic emit_have;
   logic [AXI_DW-1:0] emit_low;
-  logic emit_free;
+  logic write_room;
   logic emit_step;
   logic emit_load;
   logic emit_last;
@@ -89,7 +90,16 @@ module sqb_luma_fill
   logic [2*AXI_DW-1:0] pair;
   logic [AXI_DW-1:0] quad;
   logic [LIN_W-1:0] quad_linear;
+
+  // Ring write stage
+  localparam int unsigned WRITE_W = 1 + 1 + LINE_W + QUAD_WORDS * WORD_BITS;
+  localparam int unsigned QUEUE_DEPTH = 2;
   logic write_last;
+  logic [WRITE_W-1:0] emit_write;
+  logic [QUEUE_DEPTH-1:0][WRITE_W-1:0] queue;
+  logic queue_in;
+  logic queue_out;
+  logic [1:0] queue_count;
 
   // Size the bursts of a row
   assign req_row_beats = BEAT_W'((SPAN_W'(req_row_addr[3:0]) + SPAN_W'(cfg.in_w) - SPAN_W'(1)) >> 4)
@@ -126,51 +136,54 @@ module sqb_luma_fill
       req_addr <= '0;
       req_left <= '0;
     end else begin
-      case (req_state)
-        REQ_ROW: begin
-          if (room) begin
-            req_state <= REQ_PIECE;
-            req_addr  <= {req_row_addr[31:4], 4'd0};
-            req_left  <= req_row_beats;
-          end
+      if (req_state == REQ_ROW) begin
+        if (room) begin
+          req_state <= REQ_PIECE;
+          req_addr  <= {req_row_addr[31:4], 4'd0};
+          req_left  <= req_row_beats;
         end
-        REQ_PIECE: begin
-          if (req_accept) begin
-            req_addr <= req_addr + AXI_AW'({piece, 4'd0});
-            req_left <= req_left - piece;
-            if (req_left == piece) begin
-              req_seq <= req_seq + SEQ_W'(1);
-              if (req_row == cfg.in_h - DIM_W'(1)) begin
-                req_row <= '0;
-                req_pass <= req_pass + GRP_W'(1);
-                req_row_addr <= job.frame_base;
-                req_state <= (req_pass == cfg.groups - GRP_W'(1)) ? REQ_IDLE : REQ_ROW;
-              end else begin
-                req_row <= req_row + DIM_W'(1);
-                req_row_addr <= req_row_addr + job.line_stride;
-                req_state <= REQ_ROW;
-              end
+      end else if (req_state == REQ_PIECE) begin
+        if (req_accept) begin
+          req_addr <= req_addr + AXI_AW'({piece, 4'd0});
+          req_left <= req_left - piece;
+          if (req_left == piece) begin
+            req_seq <= req_seq + SEQ_W'(1);
+            if (req_row == cfg.in_h - DIM_W'(1)) begin
+              req_row <= '0;
+              req_pass <= req_pass + GRP_W'(1);
+              req_row_addr <= job.frame_base;
+              req_state <= (req_pass == cfg.groups - GRP_W'(1)) ? REQ_IDLE : REQ_ROW;
+            end else begin
+              req_row <= req_row + DIM_W'(1);
+              req_row_addr <= req_row_addr + job.line_stride;
+              req_state <= REQ_ROW;
             end
           end
         end
-        default: begin
-        end
-      endcase
+      end else begin
+        req_state <= REQ_IDLE;
+        req_addr  <= '0;
+        req_left  <= '0;
+      end
     end
   end
 
   // Count buffer room for every beat asked for
+  // A popped beat returns its credit a cycle late, which keeps the wide fan-out of the pop
+  // off the credit adder.
   always_ff @(posedge clk) begin
     if (!rst_n || flush || start) begin
+      popped  <= 1'b0;
       credits <= CREDIT_W'(FILL_BEATS);
     end else begin
-      credits <= credits + CREDIT_W'(fifo_pop) - (req_accept ? CREDIT_W'(piece) : '0);
+      popped  <= fifo_pop;
+      credits <= credits + CREDIT_W'(popped) - (req_accept ? CREDIT_W'(piece) : '0);
     end
   end
 
   assign fifo_rst_n = rst_n && !flush;
 
-  sqb_fifo #(
+  sqb_beat_fifo #(
       .WIDTH(AXI_DW),
       .DEPTH(FILL_BEATS)
   ) u_beats (
@@ -182,7 +195,7 @@ module sqb_luma_fill
       .out_valid(fifo_out_valid),
       .out_ready(fifo_pop),
       .out_data (fifo_head),
-      .count    (fifo_count)
+      .empty    (fifo_empty)
   );
 
   // Shape the row being emitted
@@ -197,14 +210,13 @@ module sqb_luma_fill
 
   assign emit_last = (emit_quad == last_quad);
   assign need_next = BEAT_W'(emit_quad) < emit_span;
-  assign emit_free = !write_valid || write_grant;
 
   // Pick the step: load the first beat, or form a quad
   always_comb begin
     emit_load = 1'b0;
     emit_step = 1'b0;
     fifo_pop  = 1'b0;
-    if (emit_active && emit_free) begin
+    if (emit_active && write_room) begin
       if (emit_offset == '0) begin
         emit_step = fifo_out_valid;
         fifo_pop  = fifo_out_valid;
@@ -235,26 +247,16 @@ module sqb_luma_fill
       emit_slot_base <= '0;
       emit_quad <= '0;
       emit_have <= 1'b0;
-      write_valid <= 1'b0;
-      write_last <= 1'b0;
       if (start) begin
         emit_active   <= (cfg.mode == MODE_PLANE);
         emit_row_addr <= job.frame_base;
       end
     end else begin
-      if (write_grant) begin
-        write_valid <= 1'b0;
-      end
       if (emit_load) begin
         emit_have <= 1'b1;
       end
       if (emit_step) begin
-        write_valid <= 1'b1;
-        write_last  <= emit_last;
-        write_half  <= quad_linear[2];
-        write_line  <= map_line(quad_linear);
-        write_data  <= quad;
-        emit_quad   <= emit_quad + DIM_W'(1);
+        emit_quad <= emit_quad + DIM_W'(1);
         if (emit_last) begin
           emit_quad <= '0;
           emit_have <= 1'b0;
@@ -280,6 +282,39 @@ module sqb_luma_fill
     end
   end
 
+  // Queue quads for the ring write
+  // The two-entry queue takes a quad while it has a free entry, so a refused grant stalls the
+  // emitter a cycle later instead of reaching the beat FIFO in the same cycle. Entries are
+  // written only from the emitter side and the grant moves only the read pointer. The free
+  // entry at the write pointer is loaded every cycle there is room, so the step decision
+  // moves only the pointer and not the enables of the wide entry.
+  assign emit_write = {emit_last, quad_linear[2], map_line(quad_linear), quad};
+  assign write_room = (queue_count != 2'(QUEUE_DEPTH));
+  assign write_valid = (queue_count != '0);
+  assign {write_last, write_half, write_line, write_data} = queue[queue_out];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      queue_in <= 1'b0;
+      queue_out <= 1'b0;
+      queue_count <= '0;
+    end else begin
+      if (emit_step) begin
+        queue_in <= !queue_in;
+      end
+      if (write_grant) begin
+        queue_out <= !queue_out;
+      end
+      queue_count <= queue_count + 2'(emit_step) - 2'(write_grant);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_room) begin
+      queue[queue_in] <= emit_write;
+    end
+  end
+
   // Count rows complete in the ring
   always_ff @(posedge clk) begin
     if (!rst_n || flush || start) begin
@@ -290,5 +325,5 @@ module sqb_luma_fill
   end
 
   assign busy = (req_state != REQ_IDLE) || (credits != CREDIT_W'(FILL_BEATS)) || emit_active
-      || write_valid || (fifo_count != '0);
+      || write_valid || !fifo_empty;
 endmodule

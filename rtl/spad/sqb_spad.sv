@@ -23,6 +23,7 @@ module sqb_spad
   localparam int unsigned FILL_BEATS = 64;
 
   layer_t cfg;
+  job_ctx_t job;
   logic flush;
   logic start;
   logic plane_mode;
@@ -77,6 +78,7 @@ module sqb_spad
   logic [SUB_BANKS-1:0] dst_write;
   logic [SUB_BANKS-1:0][LINE_W-1:0] dst_line;
   logic [SUB_BANKS-1:0][WORD_BITS-1:0] dst_wdata;
+  logic [BANKS-1:0][SUB_BANKS-1:0] dst_busy;
 
   // Debug port
   logic dbg_valid;
@@ -98,9 +100,25 @@ module sqb_spad
   logic [BANKS-1:0][SUB_BANKS-1:0][WORD_BITS-1:0] ram_wdata;
   logic [BANKS-1:0][SUB_BANKS-1:0][WORD_BITS-1:0] ram_rdata;
 
-  assign cfg = layer.cfg;
-  assign flush = layer.flush;
-  assign start = layer.layer_start;
+  // Copy the layer context into local flops
+  // The unit runs one cycle behind the sequencer's start and flush, so that the tables, the
+  // tap walk and the ring fill read the context from registers of their own and no path starts
+  // at the unit boundary.
+  always_ff @(posedge clk) begin
+    cfg <= layer.cfg;
+    job <= layer.job;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start <= 1'b0;
+      flush <= 1'b0;
+    end else begin
+      start <= layer.layer_start;
+      flush <= layer.flush;
+    end
+  end
+
   assign plane_mode = (cfg.mode == MODE_PLANE);
 
   // Build the per-layer tables
@@ -118,11 +136,13 @@ module sqb_spad
   );
 
   // Accept issues once the tables are built
+  // The sequencer's start drops ready at once, because the built flags of the last layer
+  // only clear a cycle after the local start.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       layer.spad_ready <= 1'b0;
     end else begin
-      layer.spad_ready <= !start && (plane_mode ? ring_built : taps_built);
+      layer.spad_ready <= !layer.layer_start && !start && (plane_mode ? ring_built : taps_built);
     end
   end
 
@@ -203,7 +223,7 @@ module sqb_spad
       .flush        (flush),
       .start        (start),
       .cfg          (cfg),
-      .job          (layer.job),
+      .job          (job),
       .release_limit(release_limit),
       .release_all  (release_all),
       .req_valid    (luma_rd.req_valid),
@@ -221,7 +241,9 @@ module sqb_spad
       .busy         (fill_busy)
   );
 
-  sqb_dst_port u_dst_port (
+  sqb_dst_port #(
+      .BANKS(BANKS)
+  ) u_dst_port (
       .clk       (clk),
       .rst_n     (rst_n),
       .in_valid  (dst.valid),
@@ -232,12 +254,13 @@ module sqb_spad
       .in_data   (dst.data),
       .in_mask   (dst.mask),
       .idle      (dst.idle),
+      .busy      (dst_busy),
       .ram_bank  (dst_bank),
       .ram_enable(dst_enable),
       .ram_write (dst_write),
       .ram_line  (dst_line),
       .ram_wdata (dst_wdata),
-      .ram_rdata (ram_rdata[dst_bank])
+      .ram_rdata (ram_rdata)
   );
 
   sqb_spad_debug u_debug (
@@ -269,14 +292,15 @@ module sqb_spad
   end
 
   // Grant luma writes where the gather and destination leave room
+  // The luma fill and the debug port yield to every sub-bank that the destination port may
+  // drive, known from its registers, so neither grant waits on the destination handshake.
   assign fill_mask = fill_half ? 8'hF0 : 8'h0F;
   assign fill_grant = fill_valid && ((fill_mask & gather_enable) == '0)
-      && ((dst_bank != cfg.src) || ((fill_mask & dst_enable) == '0));
+      && ((fill_mask & dst_busy[cfg.src]) == '0);
 
   always_comb begin
-    bank_used = '0;
-    bank_used[cfg.src] = gather_enable | (fill_grant ? fill_mask : '0);
-    bank_used[dst_bank] = bank_used[dst_bank] | dst_enable;
+    bank_used = dst_busy;
+    bank_used[cfg.src] = bank_used[cfg.src] | gather_enable | (fill_valid ? fill_mask : '0);
   end
 
   assign dbg_grant = dbg_valid && !bank_used[dbg_bank][dbg_sub_bank];

@@ -13,6 +13,7 @@ LINE_W = 12
 WORD_BITS = 32
 GATHER_LAT = 8
 LUMA_RING_ROWS = 32
+DST_DRAIN_CYCLES = 6
 MODE_BIN = 0
 MODE_PLANE = 1
 MASK32 = 0xFFFFFFFF
@@ -563,9 +564,13 @@ async def test_destination(dut):
             if index == 100:
                 pending_ready_cycles = bench.cycle - first + 1
         assert bench.cycle - first < 5000
+    # Drain both held requests, each with a merge wait and a merge cycle
     await bench.step(dict(dst_valid=0))
-    await bench.step()
-    assert bench.get("dst_idle") == 1
+    drain = 1
+    while not bench.get("dst_idle") and drain < DST_DRAIN_CYCLES:
+        await bench.step()
+        drain += 1
+    assert bench.get("dst_idle") == 1, f"destination port not idle {DST_DRAIN_CYCLES} cycles after the last request"
     dut._log.info(f"{accepted} destination requests, the first 100 on rotating sub-banks in {pending_ready_cycles} cycles")
     assert pending_ready_cycles <= 101, "single sub-bank requests on rotating sub-banks were not taken one per cycle"
 

@@ -51,6 +51,9 @@ module sqb_gather
   logic [LIN_W-1:0] row_step;
   logic [LIN_W-1:0] col_init;
   logic [LIN_W-1:0] col_step;
+  logic [VEC_WORDS-1:0][2:0] chunk_dy;
+  logic [VEC_WORDS-1:0][2:0] chunk_dx;
+  logic [VEC_WORDS-1:0][LIN_W-1:0] chunk_off;
 
   // Stage 3: pixel base and tap coordinates
   logic s3_valid;
@@ -139,14 +142,28 @@ module sqb_gather
   end
 
   // Select the taps of the chunk
+  // A chunk number past the table reads zero taps, which the window mask leaves dead.
+  always_comb begin
+    chunk_dy  = '0;
+    chunk_dx  = '0;
+    chunk_off = '0;
+    for (int c = 0; c < MAX_CHUNKS; c++) begin
+      if (s1_cmd.chunk == CHUNK_W'(c)) begin
+        chunk_dy  = tap_dy[c*VEC_WORDS+:VEC_WORDS];
+        chunk_dx  = tap_dx[c*VEC_WORDS+:VEC_WORDS];
+        chunk_off = tap_off[c*VEC_WORDS+:VEC_WORDS];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     s2_cmd <= s1_cmd;
     s2_iy  <= COORD_W'((cfg.s == 2'd2) ? {s1_cmd.oy, 1'b0} : s1_cmd.oy) - COORD_W'(cfg.pad);
     s2_ix  <= COORD_W'((cfg.s == 2'd2) ? {s1_cmd.ox, 1'b0} : s1_cmd.ox) - COORD_W'(cfg.pad);
+    s2_dy  <= chunk_dy;
+    s2_dx  <= chunk_dx;
+    s2_off <= chunk_off;
     for (int w = 0; w < VEC_WORDS; w++) begin
-      s2_dy[w] <= tap_dy[s1_cmd.chunk*VEC_WORDS+w];
-      s2_dx[w] <= tap_dx[s1_cmd.chunk*VEC_WORDS+w];
-      s2_off[w] <= tap_off[s1_cmd.chunk*VEC_WORDS+w];
       s2_inside[w] <= (7'(s1_cmd.chunk * VEC_WORDS + w) < cfg.window_words);
     end
   end

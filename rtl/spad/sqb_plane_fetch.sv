@@ -278,34 +278,32 @@ module sqb_plane_fetch
       write_buffer <= '0;
       walk_done <= (cfg.mode != MODE_PLANE);
     end else begin
-      case (state)
-        WALK_WAIT: begin
-          if (go) begin
-            state <= WALK_ROWS;
-            dy <= 3'd1;
-            write_buffer <= (write_buffer == BUF_W'(WIN_BUFFERS - 1)) ? '0 : write_buffer + 1'b1;
-          end
+      if (state == WALK_WAIT) begin
+        if (go) begin
+          state <= WALK_ROWS;
+          dy <= 3'd1;
+          write_buffer <= (write_buffer == BUF_W'(WIN_BUFFERS - 1)) ? '0 : write_buffer + 1'b1;
         end
-        WALK_ROWS: begin
-          dy <= dy + 3'd1;
-          if (last_dy) begin
-            dy <= '0;
-            pass <= next_pass;
-            oy <= next_oy;
-            tile <= next_tile;
-            iy0 <= next_iy0;
-            x0 <= next_x0;
-            pass_base <= next_pass_base;
-            pass_end <= next_pass_end;
-            need_raw <= next_need_raw;
-            need_now <= need_next;
-            walk_done <= next_done;
-            state <= next_done ? WALK_IDLE : WALK_WAIT;
-          end
+      end else if (state == WALK_ROWS) begin
+        dy <= dy + 3'd1;
+        if (last_dy) begin
+          dy <= '0;
+          pass <= next_pass;
+          oy <= next_oy;
+          tile <= next_tile;
+          iy0 <= next_iy0;
+          x0 <= next_x0;
+          pass_base <= next_pass_base;
+          pass_end <= next_pass_end;
+          need_raw <= next_need_raw;
+          need_now <= need_next;
+          walk_done <= next_done;
+          state <= next_done ? WALK_IDLE : WALK_WAIT;
         end
-        default: begin
-        end
-      endcase
+      end else begin
+        state <= WALK_IDLE;
+        dy <= '0;
+      end
     end
   end
 

@@ -57,6 +57,7 @@ module sqb_plane_gather
 
   logic read_valid;
   issue_t read_cmd;
+  logic [KERNEL_MAX-1:0][WIN_COLS-1:0][7:0] read_window;
 
   assign plane_mode = (cfg.mode == MODE_PLANE);
   assign read_valid = stage_valid[READ_STAGE-1];
@@ -64,8 +65,12 @@ module sqb_plane_gather
 
   // Store window rows from the fetch
   always_ff @(posedge clk) begin
-    if (row_valid) begin
-      window[row_buffer][row_dy] <= row_bytes;
+    for (int b = 0; b < WIN_BUFFERS; b++) begin
+      for (int r = 0; r < KERNEL_MAX; r++) begin
+        if (row_valid && row_buffer == BUF_W'(b) && row_dy == 3'(r)) begin
+          window[b][r] <= row_bytes;
+        end
+      end
     end
   end
 
@@ -98,11 +103,20 @@ module sqb_plane_gather
   end
 
   // Slice one bit plane out of the window
+  always_comb begin
+    read_window = '0;
+    for (int b = 0; b < WIN_BUFFERS; b++) begin
+      if (read_buffer == BUF_W'(b)) begin
+        read_window = window[b];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     s6_cmd <= read_cmd;
     for (int r = 0; r < KERNEL_MAX; r++) begin
       for (int c = 0; c < WIN_COLS; c++) begin
-        s6_bits[r][c] <= window[read_buffer][r][c][read_cmd.chunk[2:0]];
+        s6_bits[r][c] <= read_window[r][c][read_cmd.chunk[2:0]];
       end
     end
   end

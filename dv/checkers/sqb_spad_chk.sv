@@ -27,6 +27,22 @@ module sqb_spad_chk
     input logic rsp_valid,
     input logic fill_room,
     input logic [6:0] fill_credits,
+    input logic beat_push,
+    input logic beat_read,
+    input logic [5:0] beat_write_ptr,
+    input logic [5:0] beat_read_ptr,
+    input logic [6:0] beat_ram_count,
+    input logic [1:0] beat_head_count,
+    input logic beat_read_pending,
+    input logic fill_write_valid,
+    input logic fill_write_grant,
+    input logic [LINE_W-1:0] fill_write_line,
+    input logic fill_write_half,
+    input logic [AXI_DW-1:0] fill_write_data,
+    input logic dst_held_valid,
+    input logic dst_take,
+    input logic [SUB_BANKS-1:0] dst_held_enable,
+    input logic [SUB_BANKS-1:0] dst_merge_pending,
     input logic src_bank,
     input logic dst_bank,
     input logic [SUB_BANKS-1:0] gather_enable,
@@ -88,6 +104,37 @@ module sqb_spad_chk
 
   a_fill_credits :
   assert property (@(posedge clk) disable iff (!rst_n) fill_credits <= 7'(FILL_BEATS));
+
+  // Check the beat FIFO never reads the row being written
+  a_beat_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      beat_read && beat_push |-> beat_read_ptr != beat_write_ptr);
+
+  // Check the beat RAM and its head stage stay within their sizes
+  a_beat_ram_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_ram_count <= 7'(FILL_BEATS));
+
+  a_beat_head_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      3'(beat_head_count) + 3'(beat_read_pending) <= 3'd3);
+
+  a_beat_read_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_read |-> beat_ram_count != '0);
+
+  // Check a refused ring write holds its quad
+  a_fill_write_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      fill_write_valid && !fill_write_grant |=> fill_write_valid
+      && $stable(fill_write_line) && $stable(fill_write_half) && $stable(fill_write_data));
+
+  // Check a held destination request waits at most one merge cycle
+  a_dst_held_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dst_held_valid && !dst_take |-> (dst_merge_pending != '0) ##1 dst_take);
+
+  a_dst_held_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dst_held_valid && !dst_take |=> dst_held_valid && $stable(dst_held_enable));
 
   // Check the destination never meets a gather read
   a_dst_alone :

@@ -64,7 +64,8 @@ folder under ``rtl/`` with a file list.
 The shared package ``sqb_pkg`` holds the widths, field positions, enums and
 the map placement functions. RAMs are reached only through ``sqb_ram_1p``,
 which maps arrays above 4,096 bits to the PDK's single-port macros and keeps
-smaller ones in flops. FIFOs and skid buffers are ``sqb_fifo`` and
+smaller ones in flops, and ``sqb_ram_2p``, which maps one-read one-write
+arrays of 17 to 64 rows and at least 2,048 bits to 64x64 register files. FIFOs and skid buffers are ``sqb_fifo`` and
 ``sqb_skid``.
 
 Issue pipeline
@@ -135,6 +136,9 @@ Memories
    * - Post-processing queue
      - ``POST_CREDITS`` entries, 9,548 bits
      - Flops.
+   * - Luma beat buffer
+     - 64 x 128
+     - Two 64x64 register files.
    * - Other FIFOs, tap tables, per-layer counters
      - small
      - Flops.
@@ -160,10 +164,50 @@ later-group merges of one output row hit the same sub-bank and an unpooled
 
 In plane mode the bank that is not the destination holds a ring of 32 luma
 rows with a row pitch of ``8n+4`` words, so adjacent rows land on opposite
-halves of the sub-banks. The luma fill keeps one burst of buffering and
+halves of the sub-banks. The luma fill buffers up to 64 returning beats and
 yields the sub-bank ports to the gather. Each channel group restarts the
 ring, and the fill fetches the next group's first rows while the current
 group ends.
+
+Scratchpad
+----------
+
+The scratchpad keeps its own copy of the layer and job context. It registers
+``cfg``, ``job``, ``layer_start`` and ``flush`` from the sequencer, so the tap
+tables, the binary gather, the plane fetch and the luma fill read the context
+from local flops and no timing path starts at the unit boundary. The unit
+therefore starts a layer and clears on a flush one cycle after the
+sequencer. ``spad_ready`` drops in the cycle after the sequencer's
+``layer_start`` as well as after the local one, because the previous layer's
+built flags clear only a cycle after the local start.
+
+Destination requests from post-processing enter a two-entry skid buffer
+before they reach the sub-banks, so ``ready`` comes from a register. A held
+request waits for at most one merge cycle on its sub-banks, and a partial
+word is merged in the cycle after its read. A request reaches the sub-banks
+one cycle after it is accepted, and the port is idle at most six cycles after
+its last request.
+
+The luma fill holds returning beats in a FIFO of 64 beats of 128 bits in
+two 64x64 register files. Its depth is the fill's credit count, since the
+fill asks for a burst only when every beat of it has room. At stride 2 the
+ring takes 0.25 beats per cycle against a DMA read latency of about 125
+cycles, so about 32 beats must be in flight to hold the plane rate. The other
+32 let the fill fetch the first rows of the next channel group while the
+current group ends. The register file read is registered, so three flop
+entries at the head read ahead. A RAM read is issued whenever the RAM holds a
+beat and the head entries plus the read in flight number fewer than three,
+which keeps one beat per cycle. A row is read only after the cycle that wrote
+it and a full RAM takes no write, so the undefined read of a row being
+written cannot occur. A popped beat returns its credit one cycle later.
+
+The fill shifts each ring row so that its byte 0 lands in column 0 and places
+the quads in a two-entry write queue. The sub-bank grant moves only the
+queue's read pointer, so a refused grant stalls the shift a cycle later. The
+fill and the debug port yield to every sub-bank that the destination port's
+registers may drive in the cycle, whether or not its request is taken. The
+debug port is used only while the unit is idle, and the ring is never in the
+destination bank, so this costs neither of them a cycle in normal operation.
 
 Data flow of a job
 ------------------

@@ -185,8 +185,8 @@ Destination requests from post-processing enter a two-entry skid buffer
 before they reach the sub-banks, so ``ready`` comes from a register. A held
 request waits for at most one merge cycle on its sub-banks, and a partial
 word is merged in the cycle after its read. A request reaches the sub-banks
-one cycle after it is accepted, and the port is idle at most six cycles after
-its last request.
+one cycle after it is accepted at the earliest, and the port is idle at most
+six cycles after its last request.
 
 The luma fill holds returning beats in a FIFO of 64 beats of 128 bits in
 two 64x64 register files. Its depth is the fill's credit count, since the

@@ -5,10 +5,10 @@ module sqb_spad_debug
 (
     input logic clk,
     input logic rst_n,
-    input logic req,
-    input logic write,
-    input logic [15:0] addr,
-    input logic [WORD_BITS-1:0] wdata,
+    input logic in_req,
+    input logic in_write,
+    input logic [15:0] in_addr,
+    input logic [WORD_BITS-1:0] in_wdata,
     output logic rvalid,
     output logic [WORD_BITS-1:0] rdata,
     output logic ram_valid,
@@ -24,6 +24,27 @@ module sqb_spad_debug
 
   logic read_wait;
   logic [2:0] read_sub_bank;
+  logic req;
+  logic write;
+  logic [15:0] addr;
+  logic [WORD_BITS-1:0] wdata;
+
+  // Register the request ports
+  // Each port feeds one flop and nothing else, so the hold padding of these short paths at the
+  // fast corner stays off the request enable and its slow-corner setup path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req <= 1'b0;
+    end else begin
+      req <= in_req;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write <= in_write;
+    addr  <= in_addr;
+    wdata <= in_wdata;
+  end
 
   // Hold the access until its sub-bank is free
   always_ff @(posedge clk) begin

@@ -47,5 +47,7 @@ bind sqb_spad sqb_spad_chk #(
     .dst_valid         (dst.valid),
     .dst_ready         (dst.ready),
     .dst_request_enable(dst.enable),
-    .dbg_req           (dbg.req)
+    .dbg_req           (dbg.req),
+    .dbg_write         (dbg.write),
+    .dbg_rvalid        (dbg.rvalid)
 );

@@ -50,7 +50,9 @@ module sqb_spad_chk
     input logic dst_valid,
     input logic dst_ready,
     input logic [SUB_BANKS-1:0] dst_request_enable,
-    input logic dbg_req
+    input logic dbg_req,
+    input logic dbg_write,
+    input logic dbg_rvalid
 );
   logic [GATHER_LAT-1:0] issued;
   logic [DIM_W-1:0] last_oy;
@@ -167,4 +169,8 @@ module sqb_spad_chk
   // Check debug accesses wait for an idle unit
   a_debug_idle :
   assert property (@(posedge clk) disable iff (!rst_n) dbg_req |-> idle);
+
+  // Check a debug read of the idle unit answers in four cycles
+  a_debug_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) dbg_req && !dbg_write |-> ##4 dbg_rvalid);
 endmodule

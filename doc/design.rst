@@ -209,6 +209,10 @@ registers may drive in the cycle, whether or not its request is taken. The
 debug port is used only while the unit is idle, and the ring is never in the
 destination bank, so this costs neither of them a cycle in normal operation.
 
+The debug port registers its request ports before it uses them. A debug read
+of an idle unit returns its data four cycles after the request, which is
+inside the host port's debug timeout of eight cycles.
+
 Data flow of a job
 ------------------
 

@@ -283,11 +283,9 @@ module sqb_luma_fill
   end
 
   // Queue quads for the ring write
-  // The two-entry queue takes a quad while it has a free entry, so a refused grant stalls the
-  // emitter a cycle later instead of reaching the beat FIFO in the same cycle. Entries are
-  // written only from the emitter side and the grant moves only the read pointer. The free
-  // entry at the write pointer is loaded every cycle there is room, so the step decision
-  // moves only the pointer and not the enables of the wide entry.
+  // The free entry is loaded whenever there is room, and the step and the grant move only the
+  // pointers, so neither decision reaches the enables of the wide entries. A refused grant
+  // stalls the emitter a cycle later.
   assign emit_write = {emit_last, quad_linear[2], map_line(quad_linear), quad};
   assign write_room = (queue_count != 2'(QUEUE_DEPTH));
   assign write_valid = (queue_count != '0);

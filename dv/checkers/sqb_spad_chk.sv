@@ -127,7 +127,13 @@ module sqb_spad_chk
   a_fill_write_hold :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       fill_write_valid && !fill_write_grant |=> fill_write_valid
-      && $stable(fill_write_line) && $stable(fill_write_half) && $stable(fill_write_data));
+      && $stable(
+      fill_write_line
+  ) && $stable(
+      fill_write_half
+  ) && $stable(
+      fill_write_data
+  ));
 
   // Check a held destination request waits at most one merge cycle
   a_dst_held_wait :
@@ -136,7 +142,9 @@ module sqb_spad_chk
 
   a_dst_held_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dst_held_valid && !dst_take |=> dst_held_valid && $stable(dst_held_enable));
+      dst_held_valid && !dst_take |=> dst_held_valid && $stable(
+      dst_held_enable
+  ));
 
   // Check the destination never meets a gather read
   a_dst_alone :

@@ -38,9 +38,7 @@ close $list_file
 set options [list -top sqb_top -define SYNTHESIS=1]
 foreach definition $defines { lappend options -define $definition }
 
-# The post-processing queue holds 32 entries of one packed word pair in flip-flops, which
-# is past the default limit for a memory built from registers
-set_memory_limit 16384
+# Read and link the design
 puts "synth: reading [llength $sources] sources"
 read_rtl {*}$options {*}$sources
 link_design sqb_top

@@ -8,7 +8,6 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export VERILOG_FILES = $(abspath $(addprefix $(DESIGN_DIR)/../../,$(shell cd $(DESIGN_DIR)/../.. && \
   cat rtl/common.f rtl/$(patsubst sqb_%_flat,%,$(DESIGN_NAME))/*.f 2>/dev/null)) $(DESIGN_DIR)/../$(DESIGN_NAME).sv)
 export SDC_FILE = $(abspath $(DESIGN_DIR)/../sqb_top.sdc)
-export SYNTH_MEMORY_MAX_BITS = 16384
 
 # Macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \

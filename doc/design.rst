@@ -62,11 +62,11 @@ folder under ``rtl/`` with a file list.
        candidate emitter.
 
 The shared package ``sqb_pkg`` holds the widths, field positions, enums and
-the map placement functions. RAMs are reached only through ``sqb_ram_1p``,
-which maps arrays above 4,096 bits to the PDK's single-port macros and keeps
-smaller ones in flops, and ``sqb_ram_2p``, which maps one-read one-write
-arrays of 17 to 64 rows and at least 2,048 bits to 64x64 register files.
-FIFOs are ``sqb_fifo``.
+the map placement functions. RAMs are reached only through two wrappers.
+``sqb_ram_1p`` maps single-port arrays above 4,096 bits to the PDK's
+macros and keeps smaller ones in flops. ``sqb_ram_2p`` maps one-read
+one-write arrays of 17 to 64 rows and at least 2,048 bits to 64x64 register
+files. FIFOs and skid buffers are ``sqb_fifo`` and ``sqb_skid``.
 
 Issue pipeline
 --------------

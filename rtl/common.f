@@ -14,5 +14,6 @@ rtl/common/sqb_layer_if.sv
 rtl/common/sqb_wload_if.sv
 rtl/common/sqb_dma_err_if.sv
 rtl/common/sqb_fifo.sv
+rtl/common/sqb_skid.sv
 rtl/common/sqb_ram_1p.sv
 rtl/common/sqb_ram_2p.sv

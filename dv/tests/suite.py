@@ -4,7 +4,9 @@ DEFAULT = ["rtl/sqb_default.f", "rtl/macro_models.f"]
 
 CHECKERS = [f"dv/checkers/sqb_{unit}_{kind}.sv"
             for unit in ("host", "seq", "dma", "wbuf", "spad", "array", "post")
-            for kind in ("chk", "bind")]
+            for kind in ("chk", "bind")] + [
+    f"dv/checkers/sqb_{unit}_cov.sv" for unit in ("top", "host", "seq", "dma", "array", "post")
+] + ["dv/checkers/sqb_cover_bind.sv"]
 
 SUITE = [
     {

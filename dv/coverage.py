@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL over the regression suite on Verilator."""
+"""Line and branch coverage of the RTL and the test plan's cover points over the suite on Verilator."""
 
 import argparse
 import re
@@ -17,6 +17,12 @@ from suite import SUITE  # noqa: E402
 
 BUILD = ROOT / "build" / "coverage"
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+PLAN = ROOT / "doc" / "test_plan.rst"
+COVER_SOURCES = ROOT / "dv" / "checkers"
+UNREACHABLE_HEADING = "Points that cannot be hit"
+POINT = re.compile(r"``(c_[a-z0-9_]+)``")
+LABEL = re.compile(r"^\s*(c_[a-z0-9_]+)\s*:\s*$")
+HEADING_RULE = re.compile(r"^([=\-~^\"'`#*+])\1+\s*$")
 TARGET = 90.0
 PROCEDURAL = re.compile(r"\b(always|always_ff|always_comb|initial)\b")
 
@@ -91,6 +97,109 @@ def read_info(info_file):
             hits = 0 if count == "-" else int(count)
             branches[current][key] = max(branches[current].get(key, 0), hits)
     return lines, branches
+
+
+def read_plan():
+    """Collect the plan's cover points, split into those that must be hit and those that cannot be.
+
+    A point is a double-quoted literal starting with c_. Points named in the section titled
+    UNREACHABLE_HEADING are the ones that cannot be hit, each with its reason in that table.
+    """
+    required = []
+    unreachable = []
+    if not PLAN.exists():
+        return required, unreachable, [f"no test plan at {PLAN.relative_to(ROOT)}"]
+    lines = PLAN.read_text().splitlines()
+    section = ""
+    for number, line in enumerate(lines):
+        following = lines[number + 1] if number + 1 < len(lines) else ""
+        if line.strip() and HEADING_RULE.match(following) and len(following.strip()) >= len(line.strip()):
+            section = line.strip()
+            continue
+        for name in POINT.findall(line):
+            target = unreachable if section == UNREACHABLE_HEADING else required
+            if name not in target:
+                target.append(name)
+    problems = [f"{name} is listed both as a point to hit and as one that cannot be hit"
+                for name in required if name in unreachable]
+    if not required:
+        problems.append(f"{PLAN.relative_to(ROOT)} names no cover point")
+    return required, unreachable, problems
+
+
+def cover_labels():
+    """Labels of the cover points in the bound cover modules, with the file of each."""
+    labels = {}
+    problems = []
+    for source in sorted(COVER_SOURCES.glob("*_cov.sv")):
+        for line in source.read_text().splitlines():
+            match = LABEL.match(line)
+            if not match:
+                continue
+            name = match.group(1)
+            relative = source.relative_to(ROOT).as_posix()
+            if name in labels:
+                problems.append(f"cover point {name} is defined in {labels[name]} and {relative}")
+            labels[name] = relative
+    return labels, problems
+
+
+def read_user_points(data_file):
+    """Sum the hits of every cover property in a Verilator coverage data file by its label."""
+    hits = {}
+    for raw in data_file.read_text(errors="replace").splitlines():
+        if not raw.startswith("C '"):
+            continue
+        key, _, count = raw[3:].rpartition("' ")
+        fields = {}
+        for item in key.split("\x01"):
+            name, _, value = item.partition("\x02")
+            if name:
+                fields[name] = value
+        if fields.get("t") != "user" or not fields.get("o", "").startswith("c_"):
+            continue
+        if not fields.get("f", "").endswith("_cov.sv"):
+            continue
+        hits[fields["o"]] = hits.get(fields["o"], 0) + int(count)
+    return hits
+
+
+def check_plan(merged):
+    """Report every plan point with its hits and return the failures."""
+    failures = []
+    required, unreachable, problems = read_plan()
+    failures += problems
+    labels, problems = cover_labels()
+    failures += problems
+    planned = set(required) | set(unreachable)
+    for name, source in sorted(labels.items()):
+        if name not in planned:
+            failures.append(f"cover point {name} in {source} is not in the test plan")
+    hits = read_user_points(merged) if merged.exists() else {}
+
+    report = ["Cover point                              Hits  Status"]
+    for name in required + unreachable:
+        if name not in labels:
+            status = "no cover point"
+            failures.append(f"plan point {name} has no cover point in {COVER_SOURCES.relative_to(ROOT)}")
+        elif name not in hits:
+            status = "not in the data"
+            failures.append(f"plan point {name} is not in the coverage data")
+        elif name in unreachable:
+            status = "cannot be hit" if hits[name] == 0 else "HIT, listed as unreachable"
+            if hits[name]:
+                failures.append(f"plan point {name} is listed as unreachable but was hit {hits[name]} times")
+        else:
+            status = "hit" if hits[name] else "NOT HIT"
+            if not hits[name]:
+                failures.append(f"plan point {name} is not hit by any test")
+        report.append(f"{name:40} {hits.get(name, 0):5}  {status}")
+    hit = sum(1 for name in required if hits.get(name, 0))
+    report.append(f"{hit} of {len(required)} plan points hit, {len(unreachable)} listed as unreachable")
+    text = "\n".join(report)
+    print(text)
+    (BUILD / "cover_points.txt").write_text(text + "\n")
+    return failures
 
 
 def excluded(exclusions, path, number, branch=None):
@@ -214,6 +323,10 @@ def main():
     text = "\n".join(report)
     print(text)
     (BUILD / "report.txt").write_text(text + "\n")
+
+    # Check the test plan's cover points
+    print("coverage: checking the test plan's cover points", flush=True)
+    failures += check_plan(merged)
 
     # Check the figures and the exclusions
     for entry in exclusions:

@@ -69,6 +69,14 @@ SUITE = [
         "random_init": "sqb_top",
     },
     {
+        "name": "top_plan",
+        "tests": "dv/tests/top/test_plan.py",
+        "top": "sqb_top",
+        "filelists": DEFAULT,
+        "sources": CHECKERS,
+        "random_init": "sqb_top",
+    },
+    {
         "name": "top_perf",
         "tests": "dv/tests/top/test_perf.py",
         "top": "sqb_top",

@@ -83,7 +83,7 @@ layer context that the sequencer broadcasts.
      - ``test_compute.conv_bin_shapes``
      - ``c_shape_bin_k1_s1_pool0``
    * - CONV_BIN k1 s1, pooled
-     - ``test_builds.binary_layers``
+     - ``test_compute.random_networks``
      - ``c_shape_bin_k1_s1_pool2``
    * - CONV_BIN k1 s2, no pooling
      - ``test_corners.stride2_odd_width``
@@ -150,23 +150,23 @@ Memory port
      - Test
      - Cover point
    * - Eight read bursts outstanding
-     - ``test_perf.mac_efficiency_3x3_256``
+     - ``test_compute.conv_bin_shapes``
      - ``c_reads_outstanding_8``
    * - A 16-beat read burst
-     - ``test_perf.mac_efficiency_3x3_256``
+     - ``test_compute.conv_bin_shapes``
      - ``c_read_burst_16``
    * - A luma row read split at a 4 KiB boundary
      - ``test_perf.plane_rate_reference_first_layer``
      - ``c_split_4k_luma``
    * - A weight group read split at a 4 KiB boundary
-     - ``test_perf.mac_efficiency_3x3_256``
+     - ``test_compute.conv_bin_shapes``
      - ``c_split_4k_weight``
    * - Issue waits because the group's weights are not loaded
        (``PERF_STALL_WEIGHT``)
-     - ``test_perf.mac_efficiency_3x3_256``
+     - ``test_compute.conv_bin_shapes``
      - ``c_stall_weight``
    * - Issue waits on input words or luma rows (``PERF_STALL_INPUT``)
-     - ``test_perf.plane_rate_width_160``
+     - ``test_compute.conv_plane_shapes``
      - ``c_stall_input``
    * - Issue waits because post-processing has no room
        (``PERF_STALL_CREDIT``)
@@ -507,7 +507,7 @@ Resets
      - ``test_host.reset_mid_traffic``
      - ``c_reset_mid_traffic``
    * - A register access is offered in the first cycle after ``rst_n`` rises
-     - ``test_host.write_in_first_cycle_after_reset``
+     - ``test_plan.access_in_first_cycle_after_reset``
      - ``c_axil_after_reset``
    * - A register access is waiting in the first cycle after the soft reset
        pulse

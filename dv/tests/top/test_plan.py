@@ -7,6 +7,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
 
 import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge  # noqa: E402
 
 import sqbmodel  # noqa: E402
 from sqbmodel import gen  # noqa: E402
@@ -355,11 +356,13 @@ async def abort_in_descriptor_error(dut):
     rng = np.random.default_rng(68)
     network = gen.chain(rng, runner.build, [Layer(CONV_BIN, k=1, cin=32, cout=32)])
     await runner.program(network)
-    fetch, _ = await measure(tb, runner, bad_descriptor(DescFault.HEIGHT), None)
+    desc = runner.descriptor(8, 8)
+    desc.height = 0
+    fetch, _ = await measure(tb, runner, desc, None)
     end = fetch + tb.dram.read_latency
 
     async def post():
-        return await runner.submit_abnormal(bad_descriptor(DescFault.HEIGHT))
+        return await runner.submit_abnormal(desc)
 
     await abort_sweep(tb, runner, post, range(max(0, end - 20), end + 20), (EventType.JOB_ERROR,))
     tb.check_axi()
@@ -475,3 +478,95 @@ async def soft_reset_in_state(dut, state):
     tb.events.size = 64
     await restart_after_soft_reset(tb, runner, rng, network, width, height)
     tb.check_axi()
+
+
+# Register access in the first cycle after reset
+
+async def transfer(dut, *channels, limit=100):
+    """Hold each (valid, ready) channel until ready is seen mid-cycle, then drop its valid."""
+    pending = list(channels)
+    for _ in range(limit):
+        await ReadOnly()
+        taken = [c for c in pending if str(getattr(dut, c[1]).value) == "1"]
+        await FallingEdge(dut.clk)
+        for valid, ready in taken:
+            getattr(dut, valid).value = 0
+            pending.remove((valid, ready))
+        if not pending:
+            return
+    raise AssertionError(f"no handshake on {pending}")
+
+
+async def response(dut, valid, ready, fields, limit=100):
+    """Take one response and return its fields."""
+    getattr(dut, ready).value = 1
+    for _ in range(limit):
+        await ReadOnly()
+        if str(getattr(dut, valid).value) == "1":
+            values = [int(getattr(dut, name).value) for name in fields]
+            await FallingEdge(dut.clk)
+            getattr(dut, ready).value = 0
+            return values
+        await FallingEdge(dut.clk)
+    raise AssertionError(f"{valid} never rose")
+
+
+def offer_write(dut, address, value):
+    dut.s_axil_awaddr.value = address
+    dut.s_axil_wdata.value = value
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wvalid.value = 1
+
+
+def offer_read(dut, address):
+    dut.s_axil_araddr.value = address
+    dut.s_axil_arvalid.value = 1
+
+
+async def write_now(dut):
+    await transfer(dut, ("s_axil_awvalid", "s_axil_awready"), ("s_axil_wvalid", "s_axil_wready"))
+    (resp,) = await response(dut, "s_axil_bvalid", "s_axil_bready", ["s_axil_bresp"])
+    return resp
+
+
+async def read_now(dut):
+    await transfer(dut, ("s_axil_arvalid", "s_axil_arready"))
+    return tuple(await response(dut, "s_axil_rvalid", "s_axil_rready",
+                                ["s_axil_rdata", "s_axil_rresp"]))
+
+
+async def enter_reset(dut):
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    for _ in range(5):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+
+
+@cocotb.test()
+async def access_in_first_cycle_after_reset(dut):
+    """A write and a read offered in the first cycle after rst_n rises are both taken."""
+    tb = Testbench(dut, axil=False)
+    tb.watchdog(20000)
+    for name, value in (("s_axil_awprot", 0), ("s_axil_arprot", 0), ("s_axil_wstrb", 0xF),
+                        ("s_axil_bready", 0), ("s_axil_rready", 0)):
+        getattr(dut, name).value = value
+    await tb.reset(check=False)
+    address = regs.REGISTERS["WT_BASE"]
+
+    tb.log.info("write to WT_BASE offered as rst_n rises")
+    await enter_reset(dut)
+    dut.rst_n.value = 1
+    offer_write(dut, address, 0x33330000)
+    assert await write_now(dut) == Resp.OKAY, "the first write was refused"
+    offer_read(dut, address)
+    assert await read_now(dut) == (0x33330000, Resp.OKAY), "the first write did not land"
+
+    tb.log.info("read of ID offered as rst_n rises")
+    await enter_reset(dut)
+    dut.rst_n.value = 1
+    offer_read(dut, regs.REGISTERS["ID"])
+    value, resp = await read_now(dut)
+    assert (value, resp) == (regs.BLOCK_ID, Resp.OKAY), f"first read got 0x{value:08x} {resp}"
+    offer_read(dut, address)
+    assert await read_now(dut) == (0, Resp.OKAY), "WT_BASE not reset"

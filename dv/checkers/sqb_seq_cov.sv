@@ -68,7 +68,9 @@ module sqb_seq_cov
     end
   end
 
-  // Track what has happened to the running job
+  // Track what has happened to the running job. A job that fails its descriptor check hands
+  // over its event in the cycle after it is accepted, so an abort in the cycle of acceptance
+  // counts as one written during the job.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_job <= 1'b0;
@@ -80,7 +82,7 @@ module sqb_seq_cov
     end else if (accept) begin
       in_job <= 1'b1;
       error_seen <= 1'b0;
-      abort_seen <= 1'b0;
+      abort_seen <= abort_edge;
       abort_after_error <= 1'b0;
       abort_twice <= 1'b0;
       layers_in_job <= '0;

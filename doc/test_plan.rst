@@ -410,7 +410,9 @@ Abort and soft reset
 
 The job states are those of the abort table in the specification. An abort
 point is hit where the state is known, which for a state that ends the job is
-the handover of its event.
+the handover of its event. A job that fails its descriptor check hands over
+its event in the cycle after it is accepted, so an abort in the cycle of
+acceptance counts as written during that job.
 
 .. list-table::
    :header-rows: 1

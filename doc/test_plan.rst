@@ -172,6 +172,10 @@ Memory port
        (``PERF_STALL_CREDIT``)
      - ``test_compute.conv_bin_shapes``
      - ``c_stall_credit``
+   * - The next layer waits for its source bank until the previous layer's
+       last write is committed (``PERF_STALL_BANK``)
+     - ``test_compute.chain_plane_bin_score``
+     - ``c_stall_bank``
 
 Events and the event queue
 --------------------------
@@ -587,8 +591,8 @@ The bank rule and the event slot rule are also proved by ``make formal``.
 Points that cannot be hit
 -------------------------
 
-These points have a cover property and stay in the data, but no legal
-stimulus reaches them. ``make coverage`` fails if one is hit, so that this
+This point has a cover property and stays in the data, but no legal
+stimulus reaches it. ``make coverage`` fails if it is hit, so that this
 list is corrected.
 
 .. list-table::
@@ -601,8 +605,3 @@ list is corrected.
      - The WINDOW check comes first, and a window of at most 2,304 bits is at
        most nine chunks at 256 bits and eighteen at 128 bits, which a weight
        buffer half of 16 or 32 rows always holds.
-   * - ``c_stall_bank``
-     - ``PERF_STALL_BANK`` counts cycles in which issue waits only because
-       the source bank is still being written. The sequencer starts a layer
-       only after its source bank is free, so the bank rule never holds
-       issue, which the sequencer proof shows.

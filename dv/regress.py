@@ -77,7 +77,7 @@ def run_entry(entry, sim, coverage=False):
             cases.append((f"{entry['name']}.{case.get('name')}", bad))
     if not cases:
         cases.append((f"{entry['name']}.<run>", True))
-    elif code not in (0, 1) and not any(bad for _, bad in cases):
+    elif code != 0 and not any(bad for _, bad in cases):
         cases.append((f"{entry['name']}.<exit {code}>", True))
     return entry["name"], cases, time.time() - start, log_path
 

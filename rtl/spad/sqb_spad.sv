@@ -25,6 +25,7 @@ module sqb_spad
   layer_t cfg;
   job_ctx_t job;
   logic flush;
+  logic pipe_flush;
   logic start;
   logic plane_mode;
 
@@ -119,6 +120,10 @@ module sqb_spad
     end
   end
 
+  // Drop vectors in flight in the cycle the weight buffer drops their rows, so the two stay
+  // aligned at the array through a teardown
+  assign pipe_flush = layer.flush || flush;
+
   assign plane_mode = (cfg.mode == MODE_PLANE);
 
   // Build the per-layer tables
@@ -149,7 +154,7 @@ module sqb_spad
   sqb_gather u_gather (
       .clk           (clk),
       .rst_n         (rst_n),
-      .flush         (flush),
+      .flush         (pipe_flush),
       .cfg           (cfg),
       .tap_dy        (tap_dy),
       .tap_dx        (tap_dx),
@@ -197,7 +202,7 @@ module sqb_spad
   ) u_plane_gather (
       .clk           (clk),
       .rst_n         (rst_n),
-      .flush         (flush),
+      .flush         (pipe_flush),
       .start         (start),
       .cfg           (cfg),
       .issue_valid   (issue.valid),

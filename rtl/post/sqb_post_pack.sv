@@ -52,8 +52,13 @@ module sqb_post_pack
   logic [GRP_W+LANE_SHIFT-1:0] lane_base;
   logic [BASE_W-1:0] group_word;
   logic [BASE_W-1:0] base;
-  logic [BASE_W-1:0] row_base_q;
-  logic [BASE_W-1:0] pixel_base_q;
+  logic [BASE_W-1:0] row_next_q;
+  logic [BASE_W-1:0] pixel_next_q;
+  logic [BASE_W-1:0] group_row_next;
+  logic [BASE_W-1:0] group_pixel_next;
+  logic [BASE_W-1:0] row_row_next;
+  logic [BASE_W-1:0] row_pixel_next;
+  logic [BASE_W-1:0] pixel_pixel_next;
   logic [LIN_W-1:0] linear;
   logic [BASE_W-1:0] pitch_q;
   logic [3:0] words_q;
@@ -95,21 +100,34 @@ module sqb_post_pack
   end
 
   // Walk the map in pixel order; rows and pixels never skip, so a running sum replaces y*P + x*G
+  // The next row's and the next pixel's first words are kept ready, so a pixel's address is only
+  // a choice and the adders start at registers rather than behind the compares on x and y.
   always_comb begin
     if (in_x == '0 && in_y == '0) begin
       base = group_word;
     end else if (in_x == '0) begin
-      base = row_base_q + pitch_q;
+      base = row_next_q;
     end else begin
-      base = pixel_base_q + BASE_W'(words_q);
+      base = pixel_next_q;
     end
   end
 
+  assign group_row_next   = group_word + pitch_q;
+  assign group_pixel_next = group_word + BASE_W'(words_q);
+  assign row_row_next     = row_next_q + pitch_q;
+  assign row_pixel_next   = row_next_q + BASE_W'(words_q);
+  assign pixel_pixel_next = pixel_next_q + BASE_W'(words_q);
+
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      pixel_base_q <= base;
-      if (in_x == '0) begin
-        row_base_q <= base;
+      if (in_x == '0 && in_y == '0) begin
+        row_next_q   <= group_row_next;
+        pixel_next_q <= group_pixel_next;
+      end else if (in_x == '0) begin
+        row_next_q   <= row_row_next;
+        pixel_next_q <= row_pixel_next;
+      end else begin
+        pixel_next_q <= pixel_pixel_next;
       end
     end
   end

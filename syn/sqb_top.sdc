@@ -15,6 +15,13 @@ set output_min 20
 # deeper tree adds.
 set port_clock_latency 100
 
+# Take the latency from the unit's floorplan file where its own tree is far deeper, because at
+# integration the neighbouring units' registers are balanced to the same tree as this unit's.
+# Left at 100 ps, the scratchpad pads every input for hold by the difference.
+if {[info exists ::env(PORT_CLOCK_LATENCY)]} {
+  set port_clock_latency $::env(PORT_CLOCK_LATENCY)
+}
+
 # Define the core clock
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]

@@ -51,7 +51,7 @@ module sqb_post_pack
 
   logic [GRP_W+LANE_SHIFT-1:0] lane_base;
   logic [BASE_W-1:0] group_word;
-  logic [BASE_W-1:0] base;
+  logic [LIN_W-1:0] base;
   logic [BASE_W-1:0] row_next_q;
   logic [BASE_W-1:0] pixel_next_q;
   logic [BASE_W-1:0] group_row_next;
@@ -104,11 +104,11 @@ module sqb_post_pack
   // a choice and the adders start at registers rather than behind the compares on x and y.
   always_comb begin
     if (in_x == '0 && in_y == '0) begin
-      base = group_word;
+      base = group_word[LIN_W-1:0];
     end else if (in_x == '0) begin
-      base = row_next_q;
+      base = row_next_q[LIN_W-1:0];
     end else begin
-      base = pixel_next_q;
+      base = pixel_next_q[LIN_W-1:0];
     end
   end
 

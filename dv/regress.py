@@ -44,6 +44,8 @@ def cocotb_command(entry, sim, coverage=False):
         command += ["--env", item]
     if entry.get("random_init"):
         command += ["--random-init", entry["random_init"]]
+    if entry.get("timeout"):
+        command += ["--timeout", str(entry["timeout"])]
     return command
 
 

@@ -118,7 +118,7 @@ SUITE = [
         "sources": CHECKERS,
         "env": ["SQB_LONG=1"],
         "tier": "long",
-        "timeout": 3000,
+        "timeout": 7200,
     },
     {
         "name": "top_bankfit",

@@ -107,7 +107,8 @@ def main():
 
     passed = failed = known = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_entry, entry, args.sim, args.coverage) for entry in entries]
+        futures = [pool.submit(run_entry, entry, entry.get("sim", args.sim), args.coverage)
+                   for entry in entries]
         for future in futures:
             name, cases, seconds, log_path = future.result()
             print(f"regress: {name} ({seconds:.0f} s)", flush=True)

@@ -110,6 +110,8 @@ SUITE = [
         "filelists": ["dv/tests/unit/host/host_tb.f"],
         "random_init": "sqb_host",
     },
+    # Run the pyramid on Verilator. The default simulator took more than three times
+    # as long over the first full-size scale and cannot finish within the time limit.
     {
         "name": "top_frame",
         "tests": "dv/tests/top/test_frame.py",
@@ -118,6 +120,7 @@ SUITE = [
         "sources": CHECKERS,
         "env": ["SQB_LONG=1"],
         "tier": "long",
+        "sim": "verilator",
         "timeout": 7200,
     },
     {

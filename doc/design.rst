@@ -62,10 +62,11 @@ folder under ``rtl/`` with a file list.
        candidate emitter.
 
 The shared package ``sqb_pkg`` holds the widths, field positions, enums and
-the map placement functions. RAMs are reached only through ``sqb_ram_1p``,
-which maps arrays above 4,096 bits to the PDK's single-port macros and keeps
-smaller ones in flops. FIFOs and skid buffers are ``sqb_fifo`` and
-``sqb_skid``.
+the map placement functions. RAMs are reached only through two wrappers.
+``sqb_ram_1p`` maps single-port arrays above 4,096 bits to the PDK's
+macros and keeps smaller ones in flops. ``sqb_ram_2p`` maps one-read
+one-write arrays of 17 to 64 rows and at least 2,048 bits to 64x64 register
+files. FIFOs and skid buffers are ``sqb_fifo`` and ``sqb_skid``.
 
 Issue pipeline
 --------------
@@ -130,11 +131,14 @@ Memories
      - 2,048 x 17
      - One 2048x39 macro.
    * - Pooling line buffer
-     - 320 x ``LANES``
+     - 512 x ``LANES``
      - One 2048x39 macro.
    * - Post-processing queue
-     - ``POST_CREDITS`` entries, 9,548 bits
-     - Flops.
+     - 32 x 308
+     - Five 64x64 register files, each half used.
+   * - Luma beat buffer
+     - 64 x 128
+     - Two 64x64 register files.
    * - Other FIFOs, tap tables, per-layer counters
      - small
      - Flops.
@@ -160,10 +164,54 @@ later-group merges of one output row hit the same sub-bank and an unpooled
 
 In plane mode the bank that is not the destination holds a ring of 32 luma
 rows with a row pitch of ``8n+4`` words, so adjacent rows land on opposite
-halves of the sub-banks. The luma fill keeps one burst of buffering and
+halves of the sub-banks. The luma fill buffers up to 64 returning beats and
 yields the sub-bank ports to the gather. Each channel group restarts the
 ring, and the fill fetches the next group's first rows while the current
 group ends.
+
+Scratchpad
+----------
+
+The scratchpad keeps its own copy of the layer and job context. It registers
+``cfg``, ``job``, ``layer_start`` and ``flush`` from the sequencer, so the tap
+tables, the binary gather, the plane fetch and the luma fill read the context
+from local flops and no timing path starts at the unit boundary. The unit
+therefore starts a layer and clears on a flush one cycle after the
+sequencer. ``spad_ready`` drops in the cycle after the sequencer's
+``layer_start`` as well as after the local one, because the previous layer's
+built flags clear only a cycle after the local start.
+
+Destination requests from post-processing enter a two-entry skid buffer
+before they reach the sub-banks, so ``ready`` comes from a register. A held
+request waits for at most one merge cycle on its sub-banks, and a partial
+word is merged in the cycle after its read. A request reaches the sub-banks
+one cycle after it is accepted at the earliest, and the port is idle at most
+six cycles after its last request.
+
+The luma fill holds returning beats in a FIFO of 64 beats of 128 bits in
+two 64x64 register files. Its depth is the fill's credit count, since the
+fill asks for a burst only when every beat of it has room. At stride 2 the
+ring takes 0.25 beats per cycle against a DMA read latency of about 125
+cycles, so about 32 beats must be in flight to hold the plane rate. The other
+32 let the fill fetch the first rows of the next channel group while the
+current group ends. The register file read is registered, so three flop
+entries at the head read ahead. A RAM read is issued whenever the RAM holds a
+beat and the head entries plus the read in flight number fewer than three,
+which keeps one beat per cycle. A row is read only after the cycle that wrote
+it and a full RAM takes no write, so the undefined read of a row being
+written cannot occur. A popped beat returns its credit one cycle later.
+
+The fill shifts each ring row so that its byte 0 lands in column 0 and places
+the quads in a two-entry write queue. The sub-bank grant moves only the
+queue's read pointer, so a refused grant stalls the shift a cycle later. The
+fill and the debug port yield to every sub-bank that the destination port's
+registers may drive in the cycle, whether or not its request is taken. The
+debug port is used only while the unit is idle, and the ring is never in the
+destination bank, so this costs neither of them a cycle in normal operation.
+
+The debug port registers its request ports before it uses them. A debug read
+of an idle unit returns its data four cycles after the request, which is
+inside the host port's debug timeout of eight cycles.
 
 Data flow of a job
 ------------------
@@ -197,6 +245,12 @@ every pixel already in flight (``POST_CREDITS``), and the bank rule allows
 the layer to read its source. Stall cycles are charged to the first of these
 causes that blocks, which is what the performance counters report.
 
+A layer starts only after its source bank is released, so the bank rule
+never holds a running layer. The wait for the bank falls before the start,
+while the previous layer drains, and the sequencer charges it to the bank
+stall in the cycles in which the next layer is already decoded and
+accepted.
+
 A binary or SCORE pixel takes one credit with its first chunk. A plane tile
 takes its ``SEGS`` credits with its last plane, because its pixels reach
 post-processing only after that plane, and credits taken earlier would have
@@ -227,6 +281,73 @@ Weight slots move through free, loading, ready and in use. A slot becomes
 free when the weight buffer reads the row of its group's last command, and
 threshold slots follow the same cycle in post-processing.
 
+Post-processing
+---------------
+
+A pixel passes through post-processing in a fixed number of cycles unless
+the destination port holds it back. The threshold stage compares each lane
+sum with both slots' thresholds (or adds both slots' biases) and lets the
+pixel's slot pick the result at the end, so the slot bit never sits in front
+of the adders. Pooling ORs each 2x2 block with the help of a line buffer
+that keeps the even row. The packer turns each pixel into one destination
+request and queues it, and only its output register waits on the port.
+
+Post-processing keeps its own copies of the layer mode, pitch and words per
+pixel, one cycle behind the layer config. The sequencer changes the config
+only while post-processing is idle, and the first pixel of a layer arrives
+many cycles later. A testbench that drives the unit alone must follow the
+same rule.
+
+The request queue must hold every pixel that the credits let into flight,
+because the destination port can refuse requests for as long as the
+read-merge-writes of later groups last. Its depth is therefore
+``POST_CREDITS`` (32), and a shallower queue would need fewer credits. If
+you change ``POST_CREDITS``, keep it a power of two, because the queue
+pointers wrap without a compare.
+
+The queue keeps its entries in a one-read one-write RAM (``sqb_ram_2p``)
+and two more in flops in front of it. The two flop entries are used in turn,
+so a pop only moves the head index and the destination ready never reaches
+their wide enables. A RAM read is started whenever the flops will have
+room for its result in the next cycle, counting the head that leaves in this
+cycle, and this keeps one request per cycle flowing out of a full queue. An entry skips the RAM
+when the RAM is empty and no read from it is on its way. A full RAM takes no
+write, so a write never meets a read of its own row, whose result the macro
+leaves undefined.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 24 54
+
+   * - Storage
+     - Default size
+     - Where and why
+   * - Request queue
+     - 32 x 308 bits, with 2 x 308 in flops
+     - Five 64x64 register files side by side, each half used, because
+       ``sqb_ram_2p`` maps onto that macro alone. Every entry carries a
+       full SCORE payload of 256 bits.
+   * - Pooling line buffer
+     - 512 x ``LANES`` bits
+     - One 2048x39 macro through ``sqb_ram_1p``. One pooled row needs 320
+       rows, and 512 give every 9-bit address a row of its own, so a read
+       never passes the end. This also places the 8-lane build's buffer in
+       a macro instead of 2,560 flops.
+   * - Candidate queue
+     - 4 x 278 bits
+     - Flops in ``sqb_fifo``. The DMA takes a record at most every four
+       cycles, so a deeper queue would not raise the candidate rate, and
+       four entries are too few for a macro.
+   * - Threshold slots
+     - 2 x ``LANES`` x 17 bits
+     - Flops, because every lane reads both of its entries in the same
+       cycle.
+
+Every branch and index in the unit gives a defined value, so the
+equivalence checker compares the routed netlist with an RTL reference that
+holds no unknown value. Keep it that way when you change the unit, because
+the unit's equivalence run refuses a reference with unknown values.
+
 Teardown
 --------
 
@@ -242,6 +363,11 @@ path in the sequencer:
    at job start.
 4. Drop the look-ahead context, free both slots and clear the bank flags.
 5. Hand over the event.
+
+An AXI error reported while a teardown already runs belongs to traffic
+that the teardown discards, so it changes neither the event nor the halt.
+This can happen in the first cycle of an abort teardown, because the DMA
+reports an error one cycle after the response arrives.
 
 A halt after an AXI error only blocks the next job's start. Descriptor,
 event-slot and event traffic is not part of a job and is never flushed.

@@ -37,6 +37,8 @@ module sqb_post_thresh
 
   thr_entry_t slots[2][LANES];
   logic load_active;
+  logic load_start;
+  logic load_done;
   logic load_slot;
   logic [THR_AW-1:0] load_addr;
   logic [LANE_W-1:0] issue_count;
@@ -52,13 +54,17 @@ module sqb_post_thresh
   logic [LANES-1:0] a_bits;
   logic [SCORE_LANES-1:0][SCORE_W-1:0] a_scores;
   logic signed [LANES-1:0][ACC_W-1:0] lane_sum;
-  logic [LANES-1:0] bits_next;
-  logic [SCORE_LANES-1:0][SCORE_W-1:0] scores_next;
+  logic [1:0][LANES-1:0] slot_bits;
+  logic [1:0][SCORE_LANES-1:0][SCORE_W-1:0] slot_scores;
 
   // Accept a threshold load
   assign tload.ready = !load_active && !flush;
   assign tload.loaded = loaded;
   assign tload.released = released;
+
+  // Run one load at a time
+  assign load_start = tload.valid && tload.ready;
+  assign load_done = load_active && thr_rd.rvalid && (write_count == LANE_W'(LANES - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -72,27 +78,23 @@ module sqb_post_thresh
         load_active <= 1'b1;
         issue_count <= '0;
         write_count <= '0;
-      end else if (load_active) begin
-        if (issue_count != LANE_W'(LANES)) begin
-          issue_count <= issue_count + 1'b1;
-        end
-        if (thr_rd.rvalid) begin
-          write_count <= write_count + 1'b1;
-          if (write_count == LANE_W'(LANES - 1)) begin
-            load_active <= 1'b0;
-            loaded[load_slot] <= 1'b1;
-          end
+      end else begin
+        issue_count <= issue_count + LANE_W'(thr_rd.req);
+        write_count <= write_count + LANE_W'(load_active && thr_rd.rvalid);
+        if (load_done) begin
+          load_active <= 1'b0;
+          loaded[load_slot] <= 1'b1;
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (tload.valid && tload.ready) begin
+    if (load_start) begin
       load_slot <= tload.slot;
       load_addr <= tload.thr;
-    end else if (thr_rd.req) begin
-      load_addr <= load_addr + 1'b1;
+    end else begin
+      load_addr <= load_addr + THR_AW'(thr_rd.req);
     end
   end
 
@@ -108,28 +110,38 @@ module sqb_post_thresh
 
   assign lane_sum = sum.sum;
 
-  // Compare against thresholds or add the bias
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      logic signed [ACC_W-1:0] value;
-      logic signed [ACC_W-1:0] level;
-      value = $signed(lane_sum[l]);
-      level = $signed(slots[sum.tag.slot][l].level);
-      bits_next[l] = slots[sum.tag.slot][l].flip ? (value <= level) : (value >= level);
-    end
-    for (int l = 0; l < SCORE_LANES; l++) begin
-      logic signed [SUM_W-1:0] biased;
-      biased = SUM_W'($signed(lane_sum[l])) + SUM_W'($signed(slots[sum.tag.slot][l].level));
-      if (9'(l) >= cout) begin
-        scores_next[l] = '0;
-      end else if (biased > SUM_W'(32767)) begin
-        scores_next[l] = 16'h7FFF;
-      end else if (biased < -SUM_W'(32768)) begin
-        scores_next[l] = 16'h8000;
-      end else begin
-        scores_next[l] = biased[SCORE_W-1:0];
+  // Compare against thresholds or add the bias, once for each slot
+  // The pixel's slot picks a result only at the end, because the slot bit fans out to every
+  // lane and would otherwise sit in front of the adders.
+  for (genvar s = 0; s < 2; s++) begin : g_slot
+    logic [LANES-1:0] bits_next;
+    logic [SCORE_LANES-1:0][SCORE_W-1:0] scores_next;
+
+    always_comb begin
+      for (int l = 0; l < LANES; l++) begin
+        logic signed [ACC_W-1:0] value;
+        logic signed [ACC_W-1:0] level;
+        value = $signed(lane_sum[l]);
+        level = $signed(slots[s][l].level);
+        bits_next[l] = slots[s][l].flip ? (value <= level) : (value >= level);
+      end
+      for (int l = 0; l < SCORE_LANES; l++) begin
+        logic signed [SUM_W-1:0] biased;
+        biased = SUM_W'($signed(lane_sum[l])) + SUM_W'($signed(slots[s][l].level));
+        if (9'(l) >= cout) begin
+          scores_next[l] = '0;
+        end else if (biased > SUM_W'(32767)) begin
+          scores_next[l] = 16'h7FFF;
+        end else if (biased < -SUM_W'(32768)) begin
+          scores_next[l] = 16'h8000;
+        end else begin
+          scores_next[l] = biased[SCORE_W-1:0];
+        end
       end
     end
+
+    assign slot_bits[s]   = bits_next;
+    assign slot_scores[s] = scores_next;
   end
 
   always_ff @(posedge clk) begin
@@ -150,8 +162,8 @@ module sqb_post_thresh
     a_y <= sum.tag.oy;
     a_group <= sum.tag.group;
     a_drop <= (sum.tag.ox >= conv_w);
-    a_bits <= bits_next;
-    a_scores <= scores_next;
+    a_bits <= slot_bits[sum.tag.slot];
+    a_scores <= slot_scores[sum.tag.slot];
   end
 
   // Mark candidates

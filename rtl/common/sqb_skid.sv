@@ -34,15 +34,17 @@ module sqb_skid #(
     end
   end
 
+  // Load the data registers without the input valid in their enables, so a valid that arrives
+  // late from a port steers only the two flags above
   always_ff @(posedge clk) begin
-    if (out_valid && !out_ready) begin
-      if (in_valid && in_ready) begin
-        spare_data <= in_data;
-      end
-    end else if (spare_valid) begin
-      out_data <= spare_data;
-    end else if (in_valid) begin
-      out_data <= in_data;
+    if (!spare_valid) begin
+      spare_data <= in_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!out_valid || out_ready) begin
+      out_data <= spare_valid ? spare_data : in_data;
     end
   end
 endmodule

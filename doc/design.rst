@@ -177,12 +177,18 @@ The scratchpad keeps its own copy of the layer and job context. It registers
 tables, the binary gather, the plane fetch and the luma fill read the context
 from local flops and no timing path starts at the unit boundary. The unit
 therefore starts a layer and clears on a flush one cycle after the
-sequencer. ``spad_ready`` drops in the cycle after the sequencer's
+sequencer. The one exception is the valid bits of the binary and plane
+gather pipelines, which also take the sequencer's ``flush`` directly. The
+weight buffer drops its reads in flight in the flush cycle itself, and the
+vectors must drop in the same cycle to stay aligned with their weight rows
+at the array. ``spad_ready`` drops in the cycle after the sequencer's
 ``layer_start`` as well as after the local one, because the previous layer's
 built flags clear only a cycle after the local start.
 
 Destination requests from post-processing enter a two-entry skid buffer
-before they reach the sub-banks, so ``ready`` comes from a register. A held
+before they reach the sub-banks, so ``ready`` comes from a register. The
+skid buffer's data registers load without the input valid in their
+enables, so the valid steers only its two flags. A held
 request waits for at most one merge cycle on its sub-banks, and a partial
 word is merged in the cycle after its read. A request reaches the sub-banks
 one cycle after it is accepted at the earliest, and the port is idle at most

@@ -392,6 +392,14 @@ class Session:
         await fw.setup_queues(frame_thresh, timeout, cand_thresh=self.cand_thresh)
         await fw.control("ENABLE")
 
+    async def load_small(self, size, base=FRAMES):
+        """Load a small random network and a square random frame at base."""
+        network = small_network(self.rng, self.fw.build)
+        await self.fw.load_network(network)
+        frame = gen.random_frame(self.rng, size, size)
+        self.fw.dram.load(base, packer.place_frame(frame, size))
+        return network, frame
+
     def choose_threshold(self):
         """Pick CAND_THRESH so that about a dozen cells of the pyramid become candidates."""
         scores = []
@@ -586,10 +594,7 @@ async def event_write_error_restart(dut):
     session = Session(fw, seed=73)
     await session.bring_up(frame_thresh=1, timeout=0)
     hw = fw.hw
-    net = small_network(session.rng, fw.build)
-    await fw.load_network(net)
-    frame = gen.random_frame(session.rng, 6, 6)
-    fw.dram.load(FRAMES, packer.place_frame(frame, 6))
+    net, frame = await session.load_small(6)
 
     # Fail the first event write
     rule = fw.dram.inject(fw.event_base, fw.event_base + 4 * QUEUE_SLOTS, SLVERR, reads=False,
@@ -702,10 +707,7 @@ async def requests_that_meet(dut):
 
     # Take many short events by interrupt only
     # A clear that loses a set in the same cycle leaves an event unannounced, so the wait times out.
-    net = small_network(session.rng, fw.build)
-    await fw.load_network(net)
-    frame = gen.random_frame(session.rng, 6, 6)
-    fw.dram.load(FRAMES, packer.place_frame(frame, 6))
+    net, frame = await session.load_small(6)
     fw.event_slots = 16
     fw.event_base = EVENT_QUEUE_MOVED
     fw.tb.events.base, fw.tb.events.size = fw.event_base, fw.event_slots
@@ -737,10 +739,7 @@ async def abort_near_completion(dut):
     session = Session(fw, seed=75)
     await session.bring_up(frame_thresh=1, timeout=0, watchdog=400_000)
     hw = fw.hw
-    net = small_network(session.rng, fw.build)
-    await fw.load_network(net)
-    frame = gen.random_frame(session.rng, 8, 8)
-    fw.dram.load(FRAMES, packer.place_frame(frame, 8))
+    net, frame = await session.load_small(8)
 
     # Time one job from JOB_PROD to its event
     desc = fw.descriptor(8, 8, SMALL_NET_ENTRY, 0, 1)
@@ -1040,10 +1039,7 @@ async def disable_with_descriptor_fetched(dut):
     session = Session(fw, seed=81)
     await session.bring_up(frame_thresh=1, timeout=0)
     hw = fw.hw
-    net = small_network(session.rng, fw.build)
-    await fw.load_network(net)
-    frame = gen.random_frame(session.rng, 6, 6)
-    fw.dram.load(FRAMES + 0x80000, packer.place_frame(frame, 6))
+    net, frame = await session.load_small(6, base=FRAMES + 0x80000)
 
     # Post a long job and a short one together
     long_desc, long_result = session.scale(0, frame_start=1, slot=fw.job_producer)
@@ -1314,10 +1310,7 @@ async def producer_write_sweep(dut):
     fw.event_slots = 16
     await session.bring_up(frame_thresh=1, timeout=0, watchdog=400_000)
     hw = fw.hw
-    net = small_network(session.rng, fw.build)
-    await fw.load_network(net)
-    frame = gen.random_frame(session.rng, 4, 4)
-    fw.dram.load(FRAMES, packer.place_frame(frame, 4))
+    net, frame = await session.load_small(4)
     bad = fw.descriptor(8, 8, 64, 0, 1)
     good = fw.descriptor(4, 4, SMALL_NET_ENTRY, 3, 1)
 

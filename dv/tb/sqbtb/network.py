@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 import sqbmodel
-from sqbmodel import layout, packer
+from sqbmodel import gen, layout, packer
 
 from .env import CAND_BASE, FRAME_BASE, WT_BASE
 from .regs import CAND_BYTES
@@ -241,3 +241,15 @@ async def run_jobs(tb, runner, jobs, timeout=2_000_000, check_maps=True):
     assert not tb.events.overwrites, "an event was written over a valid slot"
     assert not failures, "; ".join(failures)
     return results
+
+
+def bits_for(rng, network, width, height):
+    """Random binary input map for the first layer of a network."""
+    return gen.random_bits(rng, network.layers[0].cin, height, width)
+
+
+def group_address(build, network, position, group):
+    """DRAM address of a channel group's weights."""
+    layer = network.layers[position]
+    rows = packer.weight_chunks(build, layer)
+    return WT_BASE + packer.WT_UNIT * layer.wt + group * rows * build.lanes * build.vec_bits // 8

@@ -11,15 +11,15 @@ from cocotb.triggers import RisingEdge  # noqa: E402
 
 import sqbmodel  # noqa: E402
 from sqbmodel import gen  # noqa: E402
-from sqbmodel.packer import CONV_BIN, CONV_PLANE8, SCORE, Descriptor, Layer, WT_UNIT  # noqa: E402
+from sqbmodel.packer import CONV_BIN, CONV_PLANE8, SCORE, Descriptor, Layer  # noqa: E402
 
 from sqbtb import (  # noqa: E402
-    CAND_BASE, FRAME_BASE, WT_BASE, ErrorSource, EventType, Reject, Resp, Testbench, env_flag,
+    CAND_BASE, FRAME_BASE, ErrorSource, EventType, Reject, Resp, Testbench, env_flag,
     expect_event,
 )
 from sqbtb.builds import model_build  # noqa: E402
 from sqbtb.env import wait_read_error_beat  # noqa: E402
-from sqbtb.network import Runner, check_map, run_jobs  # noqa: E402
+from sqbtb.network import Runner, bits_for, check_map, group_address, run_jobs  # noqa: E402
 
 
 async def setup(dut, seed, watchdog=150_000, **options):
@@ -28,15 +28,6 @@ async def setup(dut, seed, watchdog=150_000, **options):
     return tb, Runner(tb, model_build(), cand_thresh=options.get("cand_thresh", 0))
 
 
-def bits_for(rng, network, width, height):
-    return gen.random_bits(rng, network.layers[0].cin, height, width)
-
-
-def group_address(build, network, position, group):
-    """DRAM address of a channel group's weights."""
-    layer = network.layers[position]
-    rows = sqbmodel.packer.weight_chunks(build, layer)
-    return WT_BASE + WT_UNIT * layer.wt + group * rows * build.lanes * build.vec_bits // 8
 
 
 @cocotb.test()

@@ -11,7 +11,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge  # noqa: E402
 
 import sqbmodel  # noqa: E402
 from sqbmodel import gen  # noqa: E402
-from sqbmodel.packer import CONV_BIN, CONV_PLANE8, SCORE, Layer, WT_UNIT  # noqa: E402
+from sqbmodel.packer import CONV_BIN, CONV_PLANE8, SCORE, Layer  # noqa: E402
 
 from sqbtb import (  # noqa: E402
     CAND_BASE, EVQ_BASE, FRAME_BASE, WT_BASE, Client, DescFault, Descriptor, ErrorSource,
@@ -20,7 +20,7 @@ from sqbtb import (  # noqa: E402
 from sqbtb import regs  # noqa: E402
 from sqbtb.builds import model_build  # noqa: E402
 from sqbtb.env import wait_read_error_beat  # noqa: E402
-from sqbtb.network import Runner, run_jobs  # noqa: E402
+from sqbtb.network import Runner, bits_for, group_address, run_jobs  # noqa: E402
 
 # Registers that a soft reset returns to 0
 SOFT_RESET_CLEARS = ("CTRL", "INT_STATUS", "INT_ENABLE", "JOB_BASE", "JOB_SIZE", "JOB_PROD",
@@ -34,14 +34,6 @@ async def setup(dut, seed, watchdog=400_000, read_latency=120, stalls=0.3, **opt
     return tb, Runner(tb, model_build(), cand_thresh=options.get("cand_thresh", 0))
 
 
-def bits_for(rng, network, width, height):
-    return gen.random_bits(rng, network.layers[0].cin, height, width)
-
-
-def weight_group_address(build, network, position, group):
-    layer = network.layers[position]
-    rows = sqbmodel.packer.weight_chunks(build, layer)
-    return WT_BASE + WT_UNIT * layer.wt + group * rows * build.lanes * build.vec_bits // 8
 
 
 def bad_descriptor(fault=DescFault.WIDTH):
@@ -147,7 +139,7 @@ async def job_client_errors(dut, case):
         network = gen.chain(rng, runner.build, [Layer(CONV_BIN, k=3, cin=64, cout=256)])
         width, height = 12, 8
         image = bits_for(rng, network, width, height)
-        low = weight_group_address(runner.build, network, 0, 6)
+        low = group_address(runner.build, network, 0, 6)
         rule = tb.dram.inject(low, low + 16, resp, count=1)
         source = ErrorSource.WEIGHT_READ
     elif client == "candidate":
@@ -431,7 +423,7 @@ async def soft_reset_in_state(dut, state):
         await run_jobs(tb, runner, [(runner.descriptor(width, height),
                                      bits_for(rng, network, width, height))])
     elif state in ("halted", "error_teardown"):
-        low = weight_group_address(runner.build, network, 0, 6)
+        low = group_address(runner.build, network, 0, 6)
         tb.dram.inject(low, low + 16, Resp.SLVERR, count=1)
         job = await runner.submit_abnormal(runner.descriptor(width, height),
                                            bits_for(rng, network, width, height))

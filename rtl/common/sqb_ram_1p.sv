@@ -15,6 +15,7 @@ module sqb_ram_1p #(
   localparam int unsigned BITS = DEPTH * WIDTH;
   localparam bit USE_TALL = (BITS >= 4096) && (WIDTH <= 39) && (DEPTH > 64);
   localparam bit USE_WIDE = (BITS >= 4096) && (DEPTH <= 64);
+  localparam bit USE_LINE = (BITS >= 4096) && (WIDTH > 39) && (DEPTH > 64) && (DEPTH <= 256);
   localparam int unsigned TALL_ROWS = 2048;
   localparam int unsigned TALL_BITS = 39;
   localparam int unsigned TALL_COUNT = (DEPTH + TALL_ROWS - 1) / TALL_ROWS;
@@ -73,6 +74,26 @@ module sqb_ram_1p #(
 
     for (genvar m = 0; m < WIDE_COUNT; m++) begin : g_macro
       fakeram7_64x256 u_macro (
+          .rd_out (macro_out[m*WIDE_BITS+:WIDE_BITS]),
+          .addr_in(macro_addr),
+          .we_in  (write),
+          .wd_in  (macro_wdata[m*WIDE_BITS+:WIDE_BITS]),
+          .clk    (clk),
+          .ce_in  (enable)
+      );
+    end
+    assign rdata = macro_out[WIDTH-1:0];
+  end else if (USE_LINE) begin : g_line
+    // Place 256x256 macros side by side
+    logic [WIDE_COUNT*WIDE_BITS-1:0] macro_out;
+    logic [WIDE_COUNT*WIDE_BITS-1:0] macro_wdata;
+    logic [7:0] macro_addr;
+
+    assign macro_addr  = 8'(addr);
+    assign macro_wdata = (WIDE_COUNT * WIDE_BITS)'(wdata);
+
+    for (genvar m = 0; m < WIDE_COUNT; m++) begin : g_macro
+      fakeram7_256x256 u_macro (
           .rd_out (macro_out[m*WIDE_BITS+:WIDE_BITS]),
           .addr_in(macro_addr),
           .we_in  (write),

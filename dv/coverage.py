@@ -221,12 +221,13 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--tier", default="ci", help="suite tier to run (ci or all)")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--block", default="bnn", choices=["bnn", "hdr"])
     parser.add_argument("--report-only", action="store_true",
                         help="report from the data of the last run without running the suite")
     args = parser.parse_args()
 
     failures = []
-    entries = [e for e in SUITE if e.get("kind") != "pytest"]
+    entries = [e for e in SUITE if e.get("kind") != "pytest" and e["block"] == args.block]
     if args.tier == "ci":
         entries = [e for e in entries if e.get("tier", "ci") == "ci"]
 
@@ -234,7 +235,8 @@ def main():
     if not args.report_only:
         print(f"coverage: running {len(entries)} suite entries on Verilator", flush=True)
         code = subprocess.run([sys.executable, str(ROOT / "dv" / "regress.py"), "--sim", "verilator",
-                               "--coverage", "--tier", args.tier, "--jobs", str(args.jobs)],
+                               "--coverage", "--tier", args.tier, "--jobs", str(args.jobs),
+                               "--block", args.block],
                               cwd=ROOT).returncode
         if code != 0:
             failures.append(f"the suite failed on Verilator (exit {code})")

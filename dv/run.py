@@ -74,7 +74,8 @@ def read_results(results_file):
 
 def environment(args, test_dir):
     env = dict(os.environ)
-    paths = [str(test_dir), str(ROOT / "dv"), str(ROOT / "dv" / "model"), str(ROOT / "dv" / "tb")]
+    paths = [str(test_dir), str(ROOT / "dv"), str(ROOT / "dv" / "model"), str(ROOT / "dv" / "tb"),
+             str(ROOT / "dv" / "tests" / "hdr")]
     if env.get("PYTHONPATH"):
         paths.append(env["PYTHONPATH"])
     env["PYTHONPATH"] = os.pathsep.join(paths)

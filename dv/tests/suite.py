@@ -1,5 +1,12 @@
 """Regression suite: every cocotb module and pytest folder with how to build it"""
 
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from hdr.suite import HDR_SUITE  # noqa: E402
+
 DEFAULT = ["rtl/sqb_default.f", "rtl/macro_models.f"]
 
 CHECKERS = [f"dv/checkers/sqb_{unit}_{kind}.sv"
@@ -168,3 +175,7 @@ SUITE = [
     }
     for build in ("lanes8", "lanes32", "vec128", "spadq")
 ]
+
+for _entry in SUITE:
+    _entry.setdefault("block", "bnn")
+SUITE += HDR_SUITE

@@ -1,0 +1,53 @@
+"""HDR block regression entries"""
+
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+HDR = ["rtl/sqb_hdr_default.f", "rtl/macro_models.f"]
+NARROW = ["rtl/sqb_hdr_narrow.f", "rtl/macro_models.f"]
+
+
+def checkers(*units):
+    """Checker and bind files of the named units, or of every unit"""
+    folder = ROOT / "dv" / "tests" / "hdr" / "checkers"
+    files = sorted(folder.glob("sqb_hdr_*.sv"))
+    if units:
+        files = [f for f in files if any(f.name.startswith(f"sqb_hdr_{unit}_") for unit in units)]
+    return [str(f.relative_to(ROOT)) for f in files]
+
+
+def unit(name, top, extra=()):
+    """A unit testbench entry"""
+    return {
+        "name": f"hdr_{name}",
+        "block": "hdr",
+        "tests": f"dv/tests/hdr/unit/{name}/test_{name}.py",
+        "top": top,
+        "filelists": HDR,
+        "sources": checkers(name) + [f"dv/tests/hdr/unit/{name}/{top}.sv", *extra],
+    }
+
+
+def top(name, filelists=HDR, **options):
+    """A top-level entry"""
+    entry = {
+        "name": f"hdr_top_{name}",
+        "block": "hdr",
+        "tests": f"dv/tests/hdr/test_{name}.py",
+        "top": "sqb_hdr_top",
+        "filelists": filelists,
+        "sources": checkers(),
+        "random_init": "sqb_hdr_top",
+    }
+    entry.update(options)
+    return entry
+
+
+HDR_SUITE = [
+    {
+        "name": "hdr_model",
+        "block": "hdr",
+        "kind": "pytest",
+        "tests": "dv/tests/hdr/model",
+    },
+]

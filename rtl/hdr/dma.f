@@ -1,0 +1,3 @@
+rtl/hdr/sqb_hdr_stream.sv
+rtl/hdr/sqb_hdr_dma_rd.sv
+rtl/hdr/sqb_hdr_dma_wr.sv

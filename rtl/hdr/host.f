@@ -1,0 +1,2 @@
+rtl/hdr/sqb_hdr_curves.sv
+rtl/hdr/sqb_hdr_regs.sv

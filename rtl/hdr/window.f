@@ -1,0 +1,1 @@
+rtl/hdr/sqb_hdr_window.sv

@@ -1,11 +1,16 @@
-# Synthesis of the default build
+# Synthesis of the default build of one block
 
 set root [file normalize [file join [file dirname [info script]] ..]]
+set top sqb_top
+set units {u_host u_seq u_dma u_wbuf u_spad u_array u_post}
 set out_dir [file join $root build synth]
+if {[info exists ::env(SYNTH_TOP)]} { set top $::env(SYNTH_TOP) }
+if {[info exists ::env(SYNTH_UNITS)]} { set units $::env(SYNTH_UNITS) }
+if {[info exists ::env(SYNTH_DIR)]} { set out_dir [file normalize $::env(SYNTH_DIR)] }
 file mkdir $out_dir
 set platform [file join $::env(FLOW_HOME) platforms asap7]
 set lib_dir [file join $platform lib NLDM]
-set units {u_host u_seq u_dma u_wbuf u_spad u_array u_post}
+set macros {fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeregfile_64x64}
 
 # Read the slow-corner cells and the macros
 puts "synth: reading the slow-corner libraries"
@@ -13,9 +18,7 @@ foreach name {AO OA INVBUF SIMPLE} {
   read_liberty [glob [file join $lib_dir asap7sc7p5t_${name}_RVT_SS_nldm_*.lib.gz]]
 }
 read_liberty [glob [file join $lib_dir asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]]
-read_liberty [file join $lib_dir fakeram7_2048x39.lib]
-read_liberty [file join $lib_dir fakeram7_64x256.lib]
-read_liberty [file join $lib_dir fakeregfile_64x64.lib]
+foreach macro $macros { read_liberty [file join $lib_dir $macro.lib] }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # Read the design from the flattened file list
@@ -35,19 +38,19 @@ foreach line [split [read $list_file] "\n"] {
   }
 }
 close $list_file
-set options [list -top sqb_top -define SYNTHESIS=1]
+set options [list -top $top -define SYNTHESIS=1]
 foreach definition $defines { lappend options -define $definition }
 
 # Read and link the design
 puts "synth: reading [llength $sources] sources"
 read_rtl {*}$options {*}$sources
-link_design sqb_top
+link_design $top
 read_sdc [file join $root syn sqb_top.sdc]
 
 # Build at the slow corner
 puts "synth: building the netlist"
 synthesize -effort medium -stages [file join $out_dir stages]
-write_netlist [file join $out_dir sqb_top.v]
+write_netlist [file join $out_dir $top.v]
 
 # Report area, cells and memories
 report_memories > [file join $out_dir memories.rpt]
@@ -75,7 +78,7 @@ close $unit_file
 set cell_file [open [file join $out_dir cells.rpt]]
 set cell_text [read $cell_file]
 close $cell_file
-foreach macro {fakeram7_2048x39 fakeram7_64x256 fakeregfile_64x64} {
+foreach macro $macros {
   set macro_count 0
   regexp "(\\d+)\\s+\[0-9.\]+\\s+$macro" $cell_text match macro_count
   puts "synth: $macro_count x $macro"

@@ -2,12 +2,12 @@
 
 MACRO_MODELS := $(wildcard rtl/common/macro_models/*.sv)
 
-# Structural checks on the elaborated default build (latches, loops, drivers)
-ELAB_CMD = gatesyn lint --top sqb_top --rules chip --no-latches \
-  $(foreach model,$(MACRO_MODELS),--ours $(model)) -f build/elab/design.f
+# Structural checks on the elaborated default build of one block (latches, loops, drivers)
+ELAB_CMD = gatesyn lint --top $(ELAB_TOP) --rules chip --no-latches \
+  $(foreach model,$(MACRO_MODELS),--ours $(model)) -f $(ELAB_DIR)/design.f
 
-# Synthesis and timing of the default build at the slow corner
-SYNTH_CMD = gatesyn tools/synth.tcl
+# Synthesis of the default build of one block at the slow corner
+SYNTH_CMD = SYNTH_TOP=$(SYNTH_TOP) SYNTH_UNITS="$(SYNTH_UNITS)" SYNTH_DIR=$(SYNTH_DIR) gatesyn tools/synth.tcl
 
 # Layout of one design unit: synthesis into the flow's netlist, then the stock flow on the router
 PNR_UNIT ?= wbuf

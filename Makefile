@@ -1,26 +1,39 @@
 # Snoqualmie-BNN
 
 PYTHON ?= python3
+BLOCK ?= all
 BUILDS := default lanes8 lanes32 vec128 spadq
+HDR_BUILDS := hdr_default hdr_narrow
 LINT_DIR := build/lint
+BLOCKS := $(if $(filter all,$(BLOCK)),bnn hdr,$(BLOCK))
+export BLOCK
 
 include tools/tools.mk
 
-.PHONY: all lint test test-all test-verilator elab synth pnr equiv gate mutants formal coverage clean
+.PHONY: all lint lint-bnn lint-hdr test test-all test-verilator elab elab-bnn elab-hdr synth synth-bnn \
+  synth-hdr pnr equiv gate mutants formal coverage clean
 
 all: lint test elab
 
-# Lint every build with Verilator and slang
-lint:
+# Lint every build of the selected blocks (BLOCK=bnn, hdr or all) with Verilator and slang
+lint: $(addprefix lint-,$(BLOCKS))
+
+lint-bnn:
+	@$(MAKE) --no-print-directory lint-builds LINT_TOP=sqb_top LINT_BUILDS="$(BUILDS)"
+
+lint-hdr:
+	@$(MAKE) --no-print-directory lint-builds LINT_TOP=sqb_hdr_top LINT_BUILDS="$(HDR_BUILDS)"
+
+lint-builds:
 	@mkdir -p $(LINT_DIR)
-	@set -e; for build in $(BUILDS); do \
+	@set -e; for build in $(LINT_BUILDS); do \
 	  echo "lint: $$build (Verilator -Wall)"; \
-	  verilator --lint-only -Wall --top-module sqb_top rtl/lint/waivers.vlt \
+	  verilator --lint-only -Wall --top-module $(LINT_TOP) rtl/lint/waivers.vlt \
 	    -f rtl/sqb_$$build.f -f rtl/macro_models.f; \
 	  echo "lint: $$build (slang)"; \
-	  slang --quiet --top sqb_top -f rtl/sqb_$$build.f -f rtl/macro_models.f; \
+	  slang --quiet --top $(LINT_TOP) -f rtl/sqb_$$build.f -f rtl/macro_models.f; \
 	done
-	@echo "lint: all builds clean"
+	@echo "lint: $(LINT_BUILDS) clean"
 
 # Run the per-landing regression on the default simulator
 test:
@@ -34,18 +47,40 @@ test-all:
 test-verilator:
 	$(PYTHON) dv/regress.py --tier ci --sim verilator
 
-# Check the default build for latches, loops and undriven or multiply driven nets
-elab:
-	@mkdir -p build/elab
-	$(PYTHON) dv/flist.py rtl/sqb_default.f > build/elab/design.f
+# Check the default build of each selected block for latches, loops and undriven or multiply
+# driven nets
+elab: $(addprefix elab-,$(BLOCKS))
+
+elab-bnn:
+	@$(MAKE) --no-print-directory elab-block ELAB_TOP=sqb_top ELAB_DIR=build/elab ELAB_LIST=rtl/sqb_default.f
+
+elab-hdr:
+	@$(MAKE) --no-print-directory elab-block ELAB_TOP=sqb_hdr_top ELAB_DIR=build/elab_hdr \
+	  ELAB_LIST=rtl/sqb_hdr_default.f
+
+elab-block:
+	@mkdir -p $(ELAB_DIR)
+	$(PYTHON) dv/flist.py $(ELAB_LIST) > $(ELAB_DIR)/design.f
 	$(ELAB_CMD)
 
-# Synthesize the default build and time it at the slow corner
-synth:
-	@mkdir -p build/synth
-	$(PYTHON) dv/flist.py rtl/sqb_default.f > build/synth/design.f
+# Synthesize the default build of each selected block and time it at the slow corner
+synth: $(addprefix synth-,$(BLOCKS))
+
+synth-bnn:
+	@$(MAKE) --no-print-directory synth-block SYNTH_TOP=sqb_top SYNTH_DIR=build/synth \
+	  SYNTH_LIST=rtl/sqb_default.f SYNTH_UNITS="u_host u_seq u_dma u_wbuf u_spad u_array u_post"
+
+synth-hdr:
+	@$(MAKE) --no-print-directory synth-block SYNTH_TOP=sqb_hdr_top SYNTH_DIR=build/synth_hdr \
+	  SYNTH_LIST=rtl/sqb_hdr_default.f \
+	  SYNTH_UNITS="u_regs u_curves u_ctrl u_dma_rd u_dma_wr u_merge u_tone u_window u_denoise u_stats"
+
+synth-block:
+	@mkdir -p $(SYNTH_DIR)
+	$(PYTHON) dv/flist.py $(SYNTH_LIST) > $(SYNTH_DIR)/design.f
 	$(SYNTH_CMD)
-	sta -no_splash -exit syn/timing.tcl
+	SYNTH_TOP=$(SYNTH_TOP) SYNTH_UNITS="$(SYNTH_UNITS)" SYNTH_DIR=$(SYNTH_DIR) \
+	  sta -no_splash -exit syn/timing.tcl
 
 # Place and route one design unit (PNR_UNIT, wbuf by default) at both corners
 pnr:
@@ -67,9 +102,9 @@ mutants:
 formal:
 	$(PYTHON) dv/formal/run.py
 
-# Measure line and branch coverage of the RTL over the suite on Verilator
+# Measure line and branch coverage of the BNN block's RTL over its suite on Verilator
 coverage:
-	$(PYTHON) dv/coverage.py
+	$(PYTHON) dv/coverage.py --block bnn
 
 clean:
 	rm -rf build

@@ -1,9 +1,13 @@
 # Slow-corner timing of the synthesized netlist
 
 set root [file normalize [file join [file dirname [info script]] ..]]
-set out_dir [file join $root build synth]
-set lib_dir [file join $::env(FLOW_HOME) platforms asap7 lib NLDM]
+set top sqb_top
 set units {u_host u_seq u_dma u_wbuf u_spad u_array u_post}
+set out_dir [file join $root build synth]
+if {[info exists ::env(SYNTH_TOP)]} { set top $::env(SYNTH_TOP) }
+if {[info exists ::env(SYNTH_UNITS)]} { set units $::env(SYNTH_UNITS) }
+if {[info exists ::env(SYNTH_DIR)]} { set out_dir [file normalize $::env(SYNTH_DIR)] }
+set lib_dir [file join $::env(FLOW_HOME) platforms asap7 lib NLDM]
 
 # Read the slow-corner cells, the macros and the netlist
 puts "timing: reading the netlist"
@@ -11,11 +15,11 @@ foreach pattern {AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz
     INVBUF_RVT_SS_nldm_220122.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib} {
   read_liberty [file join $lib_dir asap7sc7p5t_$pattern]
 }
-read_liberty [file join $lib_dir fakeram7_2048x39.lib]
-read_liberty [file join $lib_dir fakeram7_64x256.lib]
-read_liberty [file join $lib_dir fakeregfile_64x64.lib]
-read_verilog [file join $out_dir sqb_top.v]
-link_design sqb_top
+foreach macro {fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeregfile_64x64} {
+  read_liberty [file join $lib_dir $macro.lib]
+}
+read_verilog [file join $out_dir $top.v]
+link_design $top
 read_sdc [file join $root syn sqb_top.sdc]
 
 # Report setup and hold without wire loads, whole and by unit

@@ -1,20 +1,52 @@
 #!/usr/bin/env bash
 # Draw mutant lines
 #
-# Usage: dv/mutants/draw.sh [COMMIT] > rows.tsv
+# Usage: [MUTANT_BLOCK=hdr] dv/mutants/draw.sh [COMMIT] > rows.tsv
 #
-# Candidate statements of the seven units are shuffled once with a keyed
+# Candidate statements of the block's units are shuffled once with a keyed
 # random stream, so the same commit and seed always give the same draw. A
 # drawn line that no operator matches is skipped and the next one is taken.
-# The output rows are appended to dv/mutants/mutants.tsv by hand, never
-# redrawn over it.
+# The output rows are appended to the block's mutant table by hand
+# (dv/mutants/mutants.tsv, or dv/tests/hdr/mutants.tsv for the HDR block),
+# never redrawn over it.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 commit=$(git rev-parse "${1:-HEAD}")
 seed=${MUTANT_SEED:-snoqualmie-mutants-1}
 first_id=${MUTANT_FIRST_ID:-1}
-units="host seq dma wbuf spad array post"
+block=${MUTANT_BLOCK:-bnn}
+if [[ $block == hdr ]]; then
+  units="host ctrl dma merge tone window denoise stats"
+else
+  units="host seq dma wbuf spad array post"
+fi
+
+# Give the files of one unit
+unit_files() {
+  if [[ $block != hdr ]]; then
+    echo "rtl/$1/*.sv"
+    return
+  fi
+  case $1 in
+    host) echo "rtl/hdr/sqb_hdr_regs.sv rtl/hdr/sqb_hdr_curves.sv" ;;
+    dma) echo "rtl/hdr/sqb_hdr_stream.sv rtl/hdr/sqb_hdr_dma_rd.sv rtl/hdr/sqb_hdr_dma_wr.sv" ;;
+    *) echo "rtl/hdr/sqb_hdr_$1.sv" ;;
+  esac
+}
+
+# Name the unit test that runs a unit's mutants
+unit_test() {
+  if [[ $block != hdr ]]; then
+    printf '%s\t%s' "$1" "dv/tests/unit/$1/test_$1.py"
+    return
+  fi
+  case $1 in
+    tone) printf 'hdr_merge\tdv/tests/hdr/unit/merge/test_merge.py' ;;
+    denoise) printf 'hdr_window\tdv/tests/hdr/unit/window/test_window.py' ;;
+    *) printf 'hdr_%s\tdv/tests/hdr/unit/%s/test_%s.py' "$1" "$1" "$1" ;;
+  esac
+}
 
 # Give shuf a reproducible byte stream
 random_stream() {
@@ -25,18 +57,25 @@ echo "draw: commit $commit, seed $seed" >&2
 
 # List statements of every unit with their class and mutation
 for unit in $units; do
-  git grep -n -I --full-name -E '.' "$commit" -- "rtl/$unit/*.sv" |
+  # shellcheck disable=SC2046
+  git grep -n -I --full-name -E '.' "$commit" -- $(unit_files "$unit") |
     perl -ne 'print "'"$unit"'\t$_"'
 done | perl "$(dirname "$0")/operators.pl" >"${TMPDIR:-/tmp}/mutant_candidates.$$"
 
 echo "draw: $(wc -l <"${TMPDIR:-/tmp}/mutant_candidates.$$") mutable statements" >&2
+
+# Name each unit's test for the rows
+export MUTANT_UNITS="$units"
+for unit in $units; do
+  export "MUTANT_TEST_$unit=$(unit_test "$unit")"
+done
 
 # Shuffle once and pick 15 control and 15 datapath lines across the units
 shuf --random-source=<(random_stream) "${TMPDIR:-/tmp}/mutant_candidates.$$" |
   perl -e '
     my $first = shift;
     my %quota = (control => 15, datapath => 15);
-    my @units = qw(host seq dma wbuf spad array post);
+    my @units = split / /, $ENV{MUTANT_UNITS};
     my @lines = <STDIN>;
     my (%taken, %per_unit, @rows);
     # Spread each class over the units first, then fill any shortfall
@@ -55,8 +94,8 @@ shuf --random-source=<(random_stream) "${TMPDIR:-/tmp}/mutant_candidates.$$" |
     for my $line (@rows) {
       chomp $line;
       my ($unit, $class, $file, $number, $old, $new) = split /\t/, $line;
-      printf "m%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t-\n", $id++, $unit, $file, $number, $class,
-        $old, $new, $unit, "dv/tests/unit/$unit/test_$unit.py";
+      printf "m%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t-\n", $id++, $unit, $file, $number, $class,
+        $old, $new, $ENV{"MUTANT_TEST_$unit"};
     }
   ' "$first_id"
 

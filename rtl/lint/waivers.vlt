@@ -17,3 +17,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/sqb_ram_1p.sv" -match "*macro_out
 
 // A register file column can be wider than the array it holds; its spare bits are never read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/sqb_ram_2p.sv" -match "*macro_out*"
+
+// The HDR package holds the constants of every HDR unit; each unit uses a subset
+lint_off -rule UNUSEDPARAM -file "*rtl/hdr/sqb_hdr_pkg.sv"
+
+// HDR interfaces carry every signal of a boundary; a unit reads only the ones it needs
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_*_if.sv"
+
+// The HDR abort request keeps the name of its register field; no C++ code refers to it
+lint_off -rule SYMRSVDWORD -file "*rtl/hdr/sqb_hdr_ctl_if.sv" -match "*abort*"

@@ -50,4 +50,10 @@ HDR_SUITE = [
         "kind": "pytest",
         "tests": "dv/tests/hdr/model",
     },
+    # The host port builds alone, so its testbench needs none of the other units
+    {
+        **unit("host", "sqb_hdr_host_tb"),
+        "filelists": ["dv/tests/hdr/unit/host/host_tb.f"],
+        "random_init": "sqb_hdr_regs",
+    },
 ]

@@ -44,6 +44,8 @@ def top(name, filelists=HDR, **options):
 
 
 HDR_SUITE = [
+    # Frame control builds alone, with the package and the interfaces it uses
+    dict(unit("ctrl", "sqb_hdr_ctrl_tb"), filelists=["dv/tests/hdr/unit/ctrl/ctrl_tb.f"]),
     {
         "name": "hdr_model",
         "block": "hdr",

@@ -1,0 +1,32 @@
+// Frame control checker binding
+
+bind sqb_hdr_ctrl sqb_hdr_ctrl_chk u_ctrl_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .queue_valid(queue.valid),
+    .queue_ready(queue.ready),
+    .enable     (ctl.enable),
+    .abort      (ctl.abort),
+    .busy       (ctl.busy),
+    .halted     (ctl.halted),
+    .aborting   (ctl.aborting),
+    .run_valid  (ctl.run_valid),
+    .done       (ctl.done),
+    .error      (ctl.error),
+    .abort_done (ctl.abort_done),
+    .cfg_start  (cfg.start),
+    .cfg_active (cfg.active),
+    .frame      (cfg.frame),
+    .px_valid   (px_valid),
+    .px_take    (px_take),
+    .slot_valid (slot.valid),
+    .slot_pos   (slot.pos),
+    .rd_start   (rd.start),
+    .rd_stop    (rd.stop),
+    .wr_start   (wr.start),
+    .wr_stop    (wr.stop),
+    .wr_idle    (wr.idle),
+    .wr_credit  (wr.credit),
+    .credits    (credits),
+    .credit_take(credit_take)
+);

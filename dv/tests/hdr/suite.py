@@ -50,4 +50,9 @@ HDR_SUITE = [
         "kind": "pytest",
         "tests": "dv/tests/hdr/model",
     },
+    # The DMA bench builds from its own list, so it runs before the other units exist
+    {
+        **unit("dma", "sqb_hdr_dma_tb"),
+        "filelists": ["dv/tests/hdr/unit/dma/dma_tb.f", "rtl/macro_models.f"],
+    },
 ]

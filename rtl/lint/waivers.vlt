@@ -17,3 +17,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/sqb_ram_1p.sv" -match "*macro_out
 
 // A register file column can be wider than the array it holds; its spare bits are never read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/sqb_ram_2p.sv" -match "*macro_out*"
+
+// The interpolation and merge sums keep only their integer part; the fraction and the sign bits
+// above the result are dropped on purpose
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_interp.sv" -match "*'sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_merge_stage.sv" -match "*'sum'*"
+
+// The reference pixel keeps the name the specification gives it; no C++ code refers to it
+lint_off -rule SYMRSVDWORD -file "*rtl/hdr/sqb_hdr_lin_if.sv" -match "*reference*"
+lint_off -rule SYMRSVDWORD -file "*rtl/hdr/sqb_hdr_tone_if.sv" -match "*reference*"

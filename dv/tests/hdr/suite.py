@@ -50,4 +50,6 @@ HDR_SUITE = [
         "kind": "pytest",
         "tests": "dv/tests/hdr/model",
     },
+    dict(unit("merge", "sqb_hdr_merge_tb", extra=checkers("tone")),
+         filelists=["dv/tests/hdr/unit/merge/merge_tb.f"]),
 ]

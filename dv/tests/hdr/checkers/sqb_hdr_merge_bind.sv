@@ -1,0 +1,24 @@
+// Merge checker binding
+
+bind sqb_hdr_merge sqb_hdr_merge_chk #(
+    .LATENCY(LATENCY)
+) u_merge_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .slot_valid (slot.valid),
+    .slot_pos   (slot.pos),
+    .lin_valid  (lin.valid),
+    .lin_pos    (lin.pos),
+    .count_valid(count.valid)
+);
+
+bind sqb_hdr_merge_stage sqb_hdr_merge_stage_chk #(
+    .SUM_W(SUM_W)
+) u_merge_stage_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .weight_valid(valid_pipe[5]),
+    .weight      (weight),
+    .sum_valid   (valid_pipe[6]),
+    .sum         (sum)
+);

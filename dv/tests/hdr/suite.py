@@ -52,4 +52,5 @@ HDR_SUITE = [
     },
     dict(unit("merge", "sqb_hdr_merge_tb", extra=checkers("tone")),
          filelists=["dv/tests/hdr/unit/merge/merge_tb.f"]),
+    dict(unit("stats", "sqb_hdr_stats_tb"), filelists=["dv/tests/hdr/unit/stats/stats_tb.f"]),
 ]

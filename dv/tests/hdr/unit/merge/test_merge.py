@@ -285,6 +285,12 @@ class MergeBench:
         while pending:
             await FallingEdge(dut.clk)
             self.sample_outputs()
+            if pending[0] == "reset":
+                pending.popleft()
+                await self.reset_in_traffic()
+                # Issue the next slot in the first cycle after reset
+                self.drive_slot(pending.popleft())
+                continue
             if self.rng.random() < gap:
                 self.idle()
                 continue
@@ -303,6 +309,23 @@ class MergeBench:
             self.lin_expected.clear()
             self.count_expected.clear()
             self.tone_expected.clear()
+
+    async def reset_in_traffic(self, cycles=2):
+        """Reset with slots still in flight and issued; every one of them is dropped."""
+        dut = self.dut
+        dropped = len(self.lin_expected)
+        self.lin_expected.clear()
+        self.count_expected.clear()
+        self.tone_expected.clear()
+        dut.rst_n.value = 0
+        for _ in range(cycles):
+            self.idle()
+            dut.slot_valid.value = 1
+            await FallingEdge(dut.clk)
+            self.sample_outputs()
+        dut.rst_n.value = 1
+        self.idle()
+        self.dut._log.info(f"reset with {dropped} slots in flight")
 
     async def frame(self, cfg, pixels, width=16):
         self.configure(cfg)
@@ -482,3 +505,20 @@ async def test_tone_edges(dut):
         dut._log.info(f"tone curve {style}: {len(slots)} inputs")
         await bench.run(slots, direct=True)
     bench.finish(3 * len(values))
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    """Reset in mid-frame drops the slots in flight, and a slot right after it is merged"""
+    rng = random.Random(606)
+    bench = MergeBench(dut, rng)
+    await bench.start()
+    for exposures in (1, 2, 3):
+        cfg = random_config(rng, exposures, rng.randrange(0, 4))
+        pixels = [random_sample(rng, cfg, index % 16, index // 16) for index in range(64)]
+        slots = raster(rng, 16, pixels)
+        for cut in sorted(rng.sample(range(8, len(slots) - 8), 2), reverse=True):
+            slots.insert(cut, "reset")
+        bench.configure(cfg)
+        await bench.run(slots)
+    bench.finish(3 * 48)

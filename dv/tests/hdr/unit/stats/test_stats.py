@@ -81,6 +81,13 @@ class StatsBench:
         if self.errors <= 10:
             self.dut._log.error(message)
 
+    async def reset(self, cycles=2):
+        dut = self.dut
+        dut.rst_n.value = 0
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
     async def begin_frame(self, width, height, frame_id):
         dut = self.dut
         dut.width.value = width
@@ -222,4 +229,37 @@ async def test_start_drops_record(dut):
     pixels = run_pixels(rng, 16 * 8, "runs")
     saturated, dark = await bench.send(16, pixels, 0.1)
     await bench.take_record(record_beats(5, pixels, saturated, dark))
+    bench.finish()
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    """Reset in mid-frame and under a presented record, then a frame started in the next cycle"""
+    rng = random.Random(14)
+    bench = StatsBench(dut, rng)
+    await bench.start()
+
+    # Reset halfway through a frame
+    await bench.begin_frame(16, 8, 1)
+    await bench.send(16, run_pixels(rng, 16 * 5, "runs"), 0.0)
+    await bench.reset()
+    pixels = run_pixels(rng, 16 * 8, "runs")
+    await bench.begin_frame(16, 8, 2)
+    saturated, dark = await bench.send(16, pixels, 0.1)
+    await bench.take_record(record_beats(2, pixels, saturated, dark))
+
+    # Reset while the record is presented
+    await bench.begin_frame(16, 8, 3)
+    await bench.send(16, run_pixels(rng, 16 * 8, "runs"), 0.1)
+    for _ in range(5):
+        await FallingEdge(dut.clk)
+    if not int(dut.stats_valid.value):
+        bench.fail("no record after the last pixel")
+    await bench.reset()
+    if int(dut.stats_valid.value):
+        bench.fail("record still presented after reset")
+    pixels = run_pixels(rng, 16 * 8, "alternate")
+    await bench.begin_frame(16, 8, 4)
+    saturated, dark = await bench.send(16, pixels, 0.0)
+    await bench.take_record(record_beats(4, pixels, saturated, dark))
     bench.finish()

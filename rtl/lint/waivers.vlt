@@ -26,3 +26,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_*_if.sv"
 
 // The HDR abort request keeps the name of its register field; no C++ code refers to it
 lint_off -rule SYMRSVDWORD -file "*rtl/hdr/sqb_hdr_ctl_if.sv" -match "*abort*"
+// The interpolation and merge sums keep only their integer part; the fraction and the sign bits
+// above the result are dropped on purpose
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_interp.sv" -match "*'sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_merge_stage.sv" -match "*'sum'*"
+
+// The reference pixel keeps the name the specification gives it; no C++ code refers to it
+lint_off -rule SYMRSVDWORD -file "*rtl/hdr/sqb_hdr_lin_if.sv" -match "*reference*"
+lint_off -rule SYMRSVDWORD -file "*rtl/hdr/sqb_hdr_tone_if.sv" -match "*reference*"

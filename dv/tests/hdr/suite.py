@@ -63,4 +63,7 @@ HDR_SUITE = [
         **unit("dma", "sqb_hdr_dma_tb"),
         "filelists": ["dv/tests/hdr/unit/dma/dma_tb.f", "rtl/macro_models.f"],
     },
+    dict(unit("merge", "sqb_hdr_merge_tb", extra=checkers("tone")),
+         filelists=["dv/tests/hdr/unit/merge/merge_tb.f"]),
+    dict(unit("stats", "sqb_hdr_stats_tb"), filelists=["dv/tests/hdr/unit/stats/stats_tb.f"]),
 ]

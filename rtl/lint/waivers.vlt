@@ -17,3 +17,25 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/sqb_ram_1p.sv" -match "*macro_out
 
 // A register file column can be wider than the array it holds; its spare bits are never read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/sqb_ram_2p.sv" -match "*macro_out*"
+
+// The HDR package holds the constants of both builds and every unit; each unit uses a subset
+lint_off -rule UNUSEDPARAM -file "*rtl/hdr/sqb_hdr_pkg.sv"
+
+// HDR interfaces carry every signal of a boundary; a unit reads only the ones it needs, and a
+// unit linted alone leaves its interface inputs undriven
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_*_if.sv"
+lint_off -rule UNDRIVEN -file "*rtl/hdr/sqb_hdr_*_if.sv"
+
+// The reference pixel keeps the name the specification gives it; no C++ code refers to it
+lint_off -rule SYMRSVDWORD -file "*rtl/hdr/sqb_hdr_*.sv" -match "*reference*"
+
+// The window's latency is read by its bound checker
+lint_off -rule UNUSEDPARAM -file "*rtl/hdr/sqb_hdr_window.sv" -match "*LATENCY*"
+
+// Rounding shifts drop the low bits of a sum, and the high bits are zero by range
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_denoise.sv" -match "*inv_num*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_denoise.sv" -match "*sigma_num*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_denoise.sv" -match "*p5_motion_product*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_denoise.sv" -match "*alpha_num*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_denoise.sv" -match "*filter_rounded*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_denoise.sv" -match "*p13_blend_sum*"

@@ -43,6 +43,8 @@ def top(name, filelists=HDR, **options):
     return entry
 
 
+WINDOW = unit("window", "sqb_hdr_window_tb", extra=checkers("denoise"))
+
 HDR_SUITE = [
     {
         "name": "hdr_model",
@@ -50,4 +52,6 @@ HDR_SUITE = [
         "kind": "pytest",
         "tests": "dv/tests/hdr/model",
     },
+    WINDOW,
+    dict(WINDOW, name="hdr_window_narrow", filelists=NARROW),
 ]

@@ -52,17 +52,21 @@ module sqb_hdr_denoise
   localparam int unsigned BLEND_OUT_W = BLEND_SUM_W - BLEND_SHIFT;
 
   typedef logic [RECIP_W-1:0] recip_t;
-  localparam recip_t RECIP[TAPS+1] = '{
-      16'd0,
-      16'd32768,
-      16'd16384,
-      16'd10923,
-      16'd8192,
-      16'd6554,
-      16'd5461,
-      16'd4681,
-      16'd4096,
-      16'd3641
+
+  // Reciprocals of the tap count in 1.15, padded to a power of two so that no count reads past
+  // the table
+  localparam recip_t RECIP[2**TAP_COUNT_W] = '{
+      0: 16'd0,
+      1: 16'd32768,
+      2: 16'd16384,
+      3: 16'd10923,
+      4: 16'd8192,
+      5: 16'd6554,
+      6: 16'd5461,
+      7: 16'd4681,
+      8: 16'd4096,
+      9: 16'd3641,
+      default: 16'd0
   };
 
   logic [LATENCY-2:0] valid_pipe;

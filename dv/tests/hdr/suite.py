@@ -43,7 +43,8 @@ def top(name, filelists=HDR, **options):
     return entry
 
 
-WINDOW = unit("window", "sqb_hdr_window_tb", extra=checkers("denoise"))
+WINDOW = dict(unit("window", "sqb_hdr_window_tb", extra=checkers("denoise")),
+              random_init="sqb_hdr_window_tb")
 
 HDR_SUITE = [
     {

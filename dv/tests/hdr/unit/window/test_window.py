@@ -130,6 +130,32 @@ def random_frame(rng, width, height, ref_enable, curves=None, sigma_k=None):
     }
 
 
+def edge_frame(rng, width, height, step):
+    """Taps exactly at and one past a sigma threshold of `step` codes, flat curves, K of 1.0."""
+    cur = []
+    for y in range(height):
+        row = []
+        for x in range(width):
+            offset = rng.choice([-step - 1, -step, 0, step, step + 1])
+            row.append(2000 + offset)
+        cur.append(row)
+    ref = [[min(max(v + rng.randint(-3, 3), 0), PIX_MAX) for v in row] for row in cur]
+    return {
+        "width": width,
+        "height": height,
+        "ref_enable": True,
+        "cur": cur,
+        "ref": ref,
+        "curves": {
+            "sigma": [16 * step] * SIGMA_KNOTS,
+            "inv_sigma": [rng.randint(0, 4096) for _ in range(SIGMA_KNOTS)],
+            "motion": [rng.randint(0, ALPHA_ONE) for _ in range(MOTION_KNOTS)],
+        },
+        "sigma_k": 16,
+        "kind": "threshold edge",
+    }
+
+
 def slots(frame):
     """Slots as frame control issues them: H + 2 rows of W + 2, flush slots last."""
     width, height = frame["width"], frame["height"]
@@ -243,6 +269,7 @@ class Bench:
             errors.append(f"latency varies: window {sorted(window_latency)}, "
                           f"output {sorted(output_latency)}")
         included_counts = [0] * (TAPS + 1)
+        at_threshold = 0
         for index in range(min(len(self.windows), len(self.outputs), expected)):
             cy, cx = divmod(index, width)
             taps, diffs, r = window_taps(frame, cx, cy)
@@ -262,14 +289,16 @@ class Bench:
             count = sum(1 for j, t in enumerate(taps)
                         if j == CENTRE_TAP or abs(t - c) * (1 << DISTANCE_SHIFT) <= threshold)
             included_counts[count] += 1
+            at_threshold += sum(1 for j, t in enumerate(taps)
+                                if j != CENTRE_TAP and abs(t - c) * (1 << DISTANCE_SHIFT) == threshold)
         for error in errors[:10]:
             log.error("%s: %s", label, error)
         latency = (f"window {min(window_latency)}, output {min(output_latency)} cycles"
                    if window_latency and output_latency else "no outputs")
         log.info("%s: %dx%d %s, ref %s, K %d: %d pixels checked, %d mismatches, latency %s, "
-                 "included taps histogram %s", label, width, height, frame["kind"],
-                 "on" if frame["ref_enable"] else "off", frame["sigma_k"], expected, len(errors),
-                 latency, included_counts[1:])
+                 "included taps histogram %s, %d taps exactly at the threshold", label, width, height,
+                 frame["kind"], "on" if frame["ref_enable"] else "off", frame["sigma_k"], expected,
+                 len(errors), latency, included_counts[1:], at_threshold)
         assert not errors, f"{label}: {len(errors)} mismatches"
 
 
@@ -294,7 +323,7 @@ async def test_smallest_frame(dut):
 async def test_widths(dut):
     """Widths on and off a multiple of eight, random curves and K"""
     bench = await new_bench(dut)
-    sizes = [(24, 8), (18, 10), (30, 8), (40, 12), (34, 9 + 1), (62, 8), (16, 14), (50, 16)]
+    sizes = [(24, 8), (18, 10), (30, 8), (40, 12), (34, 10), (62, 8), (16, 14), (50, 16)]
     for width, height in sizes:
         frame = random_frame(bench.rng, width, height, bench.rng.random() < 0.7)
         await bench.run_frame(frame)
@@ -340,3 +369,45 @@ async def test_idle_slots(dut):
         frame = random_frame(bench.rng, width, height, True)
         await bench.run_frame(frame, idle_chance=0.3)
         bench.check(frame, f"idle slots {width}x{height}")
+
+
+@cocotb.test()
+async def test_threshold_edge(dut):
+    """Taps exactly at the sigma threshold are included and one code past it are not"""
+    bench = await new_bench(dut)
+    for step in (1, 7, 40):
+        frame = edge_frame(bench.rng, 24, 10, step)
+        await bench.run_frame(frame)
+        bench.check(frame, f"threshold edge {step}")
+
+
+@cocotb.test()
+async def test_motion_extremes(dut):
+    """n saturated at 4,095 and held at 0: the last and first motion segments"""
+    bench = await new_bench(dut)
+    for inv_top in (65535, 0):
+        curves = random_curves(bench.rng)
+        curves["inv_sigma"] = [inv_top] * SIGMA_KNOTS
+        frame = random_frame(bench.rng, 22, 8, True, curves=curves)
+        await bench.run_frame(frame)
+        bench.check(frame, f"inverse sigma {inv_top}")
+
+
+@cocotb.test()
+async def test_reset_mid_frame(dut):
+    """Reset in the middle of a frame, then a frame that starts in the first cycle after it"""
+    bench = await new_bench(dut)
+    frame = random_frame(bench.rng, 40, 12, True)
+    issue = cocotb.start_soon(bench.run_frame(frame))
+    for _ in range(frame["width"] * 6):
+        await RisingEdge(dut.clk)
+    issue.cancel()
+    dut.rst_n.value = 0
+    bench.idle()
+    dut.cfg_start.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    frame = random_frame(bench.rng, 18, 8, True)
+    await bench.run_frame(frame)
+    bench.check(frame, "after reset")

@@ -43,6 +43,9 @@ def top(name, filelists=HDR, **options):
     return entry
 
 
+WINDOW = dict(unit("window", "sqb_hdr_window_tb", extra=checkers("denoise")),
+              random_init="sqb_hdr_window_tb")
+
 HDR_SUITE = [
     # Frame control builds alone, with the package and the interfaces it uses
     dict(unit("ctrl", "sqb_hdr_ctrl_tb"), filelists=["dv/tests/hdr/unit/ctrl/ctrl_tb.f"]),
@@ -66,4 +69,6 @@ HDR_SUITE = [
     dict(unit("merge", "sqb_hdr_merge_tb", extra=checkers("tone")),
          filelists=["dv/tests/hdr/unit/merge/merge_tb.f"]),
     dict(unit("stats", "sqb_hdr_stats_tb"), filelists=["dv/tests/hdr/unit/stats/stats_tb.f"]),
+    WINDOW,
+    dict(WINDOW, name="hdr_window_narrow", filelists=NARROW),
 ]

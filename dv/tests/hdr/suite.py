@@ -50,4 +50,5 @@ HDR_SUITE = [
         "kind": "pytest",
         "tests": "dv/tests/hdr/model",
     },
+    top("frames"),
 ]

@@ -6,7 +6,7 @@ import numpy as np
 import pytest
 
 from hdrmodel import (Curves, Frame, Globals, expose, expose_set, gamma_tone, hdr_ramp, natural_scene, random_raw,
-                      run_frame, shifted, sigma_pair, typical_curves)
+                      run_frame, shifted, sigma_pair, tone_inputs, typical_curves)
 from hdrmodel import floatcheck
 
 LIST_LIMIT = 0.10
@@ -112,3 +112,19 @@ def test_check_detects_fault():
     wrong_out = floatcheck.compare(frame, GLOBALS, curves, raws, None,
                                    dataclasses.replace(result, out=result.out.astype(np.int64) + 80))
     assert wrong_cur.tone_failures > 0 and wrong_out.denoise_failures > 0
+
+
+def test_steep_motion_curve():
+    """Inverse sigma rounding moves n by 23 where the motion curve climbs a quarter of alpha per unit of n"""
+    inverse = np.where(np.arange(33) % 2 == 0, 56, 55)
+    inverse[3], inverse[4] = 55, 56
+    motion = np.zeros(17, dtype=np.int64)
+    motion[11:] = 64
+    curves = Curves(weight=np.full(17, 256), ghost=np.full(17, 4095), tone=np.minimum(tone_inputs(), 4095),
+                    sigma=np.full(33, 16), inv_sigma=inverse, motion=motion)
+    frame = Frame(width=16, height=8, exposures=1, ref_enable=True)
+    raw = np.full((8, 16), 451)
+    ref = np.full((8, 16), 1872)
+    result = run_frame(frame, Globals(), curves, raw, ref=ref)
+    assert result.motion[4, 8] == 2797 and result.alpha[4, 8] == 59
+    check(frame, Globals(), curves, [raw], ref, "steep motion curve")

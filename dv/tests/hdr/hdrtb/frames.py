@@ -240,3 +240,19 @@ def ordering(bench, jobs):
         if job is not None:
             last_write[job.frame.frame_id] = cycle
     return first_read, last_write
+
+
+def stream_range(job, stream, first_row=0, rows=None):
+    """Byte range of some rows of a stream, for error injection"""
+    if stream == "STATS":
+        return job.place.stats, job.place.stats + STATS_BYTES
+    base, stride = job.place.streams[stream]
+    rows = job.frame.height - first_row if rows is None else rows
+    return base + first_row * stride, base + (first_row + rows) * stride
+
+
+def inject(bench, job, stream, resp, first_row=0, rows=1, count=-1):
+    """Answer reads or writes of some rows of a stream with SLVERR (2) or DECERR (3)"""
+    low, high = stream_range(job, stream, first_row, rows)
+    writes = stream in ("OUT", "STATS")
+    return bench.dram.inject(low, high, resp, reads=not writes, writes=writes, count=count)

@@ -71,4 +71,5 @@ HDR_SUITE = [
     dict(unit("stats", "sqb_hdr_stats_tb"), filelists=["dv/tests/hdr/unit/stats/stats_tb.f"]),
     WINDOW,
     dict(WINDOW, name="hdr_window_narrow", filelists=NARROW),
+    top("frames"),
 ]

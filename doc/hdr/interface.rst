@@ -518,11 +518,11 @@ independent check evaluates the same algorithm in double precision, with no
 rounding except that w is a multiple of 1/256 and alpha a multiple of 1/64,
 as the algorithm defines them, and compares in two stages. The float merge and
 tone, from the raw samples, must match the model's ``cur`` within ``1 +
-ceil(2 * s)`` codes, where s is the tone curve's step per linear unit
-(``|k[i+1] - k[i]|`` over the segment's width) in the segment of the pixel.
-The float denoise, from the model's ``cur`` and ``ref`` values, must match the
-model's ``out`` within ``2 + ceil(|sf - r| / 64)`` codes, which allows one
-step of alpha.
+ceil(2 * s)`` codes, where s is the largest step per linear unit of the tone
+curve (``|k[i+1] - k[i]|`` over the segment's width) among the segments that
+the inputs ``x - 2`` to ``x + 2`` fall in. The float denoise, from the model's
+``cur`` and ``ref`` values, must match the model's ``out`` within ``2 +
+ceil(|sf - r| / 64)`` codes, which allows one step of alpha.
 
 The model lists every pixel where a decision falls within its worst-case
 rounding band, and the tolerance is not required there:
@@ -530,9 +530,13 @@ rounding band, and the tolerance is not required there:
 * ghost, in either stage: ``|256 * |D| - ghost(v_l) * r_l|`` is at most ``512
   + r_l`` (the difference is up to two linear units from rounding S and L,
   and half a code of the ghost curve times ``r_l``);
-* tone segment: x is within 2 of the first input of a segment;
-* saturation and sigma-filter inclusion: none, because both compare exact
-  values.
+* motion curve: the motion curve's value changes by more than 1 between ``n -
+  b`` and ``n + b``, where ``b = 1 + m / 512`` (the inverse sigma is rounded
+  by up to half a unit of 4.12, which moves n by up to ``m / 512``, and the
+  shift drops up to 1);
+* saturation, sigma-filter inclusion and tone segments: none, because the
+  first two compare exact values and the tone curve is continuous, with the
+  slopes of its segments in the tolerance.
 
 On each test frame, listed pixels must stay under 10 % of the pixels.
 

@@ -94,19 +94,24 @@ async def test_cfa_phases(dut):
 
 @cocotb.test()
 async def test_reference_on_off(dut):
+    """The same exposures with the reference off, then on with a reference near the filtered frame"""
     bench, rng = await setup(dut, 5)
     allocator = Allocator(rng)
-    first = make_job(rng, 24, 8, exposures=2, cfa=3, ref_enable=True, frame_id=0x51)
-    second = make_job(rng, 24, 8, exposures=2, cfa=3, ref_enable=False, frame_id=0x52)
-    second.raws = first.raws
-    jobs = [first, second]
+    plain = make_job(rng, 24, 8, exposures=2, cfa=3, ref_enable=False, frame_id=0x51)
+    predict(plain)
+    nearby = np.clip(plain.expected.out.astype(np.int64) + rng.integers(-24, 25, size=plain.expected.out.shape), 0, 4095)
+    blended = make_job(rng, 24, 8, exposures=2, cfa=3, ref_enable=True, frame_id=0x52, ref=nearby)
+    blended.raws = plain.raws
+    jobs = [plain, blended]
     for job in jobs:
         place(bench, job, allocator, rng=rng)
         predict(job)
+    still = np.count_nonzero(blended.expected.alpha < 64)
+    assert still > blended.expected.out.size // 2, f"only {still} pixels blend with the reference"
+    assert not np.array_equal(plain.expected.out, blended.expected.out), "the reference changed nothing"
     await program(bench, jobs)
     await push_all(bench, jobs)
     verify(bench, jobs)
-    assert not np.array_equal(first.expected.out, second.expected.out), "the reference changed nothing"
 
 
 @cocotb.test()

@@ -62,11 +62,16 @@ def float_tone(curves, linear):
 
 
 def tone_slope(curves, linear):
-    """Tone curve output step per linear unit in the segment holding each value"""
+    """Largest tone curve step per linear unit over the segments of linear - 2 to linear + 2"""
     inputs = tone_knot_inputs()
     knots = np.asarray(curves.tone, dtype=float)
-    segment = np.clip(np.searchsorted(inputs, linear, side="right") - 1, 0, len(knots) - 2)
-    return np.abs(knots[segment + 1] - knots[segment]) / (inputs[segment + 1] - inputs[segment])
+    steps = np.abs(np.diff(knots)) / np.diff(inputs)
+    slope = np.zeros(np.shape(linear))
+    for offset in range(-2, 3):
+        position = np.clip(np.asarray(linear, dtype=float) + offset, 0.0, TONE_TOP - 1)
+        segment = np.clip(np.searchsorted(inputs, position, side="right") - 1, 0, len(steps) - 1)
+        slope = np.maximum(slope, steps[segment])
+    return slope
 
 
 def float_denoise(frame, globals_, curves, cur, ref):
@@ -127,7 +132,7 @@ def compare(frame, globals_, curves, raws, ref, result):
     reference = np.asarray(result.ref, dtype=float)
     denoise_limit = 2.0 + np.ceil(np.abs(np.asarray(result.sf, dtype=float) - reference) / 64.0)
     denoise_excess = np.abs(out_float - np.asarray(result.out, dtype=float)) - denoise_limit
-    denoise_bad = denoise_excess > 0
+    denoise_bad = (denoise_excess > 0) & ~result.listed
 
     first = ()
     bad = np.argwhere(tone_bad | denoise_bad)
@@ -142,6 +147,6 @@ def compare(frame, globals_, curves, raws, ref, result):
         tone_failures=int(np.count_nonzero(tone_bad)),
         tone_worst=float(np.max(tone_excess[outside])) if outside.any() else 0.0,
         denoise_failures=int(np.count_nonzero(denoise_bad)),
-        denoise_worst=float(np.max(denoise_excess)),
+        denoise_worst=float(np.max(denoise_excess[outside])) if outside.any() else 0.0,
         first_failure=first,
     )

@@ -78,7 +78,7 @@ class Result:
     segment: np.ndarray
     weights: list = field(default_factory=list)
     ghost_listed: np.ndarray = None
-    tone_listed: np.ndarray = None
+    motion_listed: np.ndarray = None
     histogram: np.ndarray = None
     saturated: int = 0
     dark: int = 0
@@ -141,13 +141,26 @@ def tone_map(knots, x):
     return low + (((knots[index + 1] - low) * fraction + 128) >> 8)
 
 
-def tone_near_start(x, band=2):
-    starts = segment_starts()
-    x = np.asarray(x, dtype=np.int64)
-    position = np.searchsorted(starts, x, side="right")
-    below = starts[np.maximum(position - 1, 0)]
-    above = starts[np.minimum(position, len(starts) - 1)]
-    return (np.abs(x - below) <= band) | (np.abs(above - x) <= band)
+def motion_near_step(knots, normalized, motion_sum):
+    """Pixels whose motion curve value moves by more than 1 within n +- (1 + m / 512)"""
+    knots = np.asarray(knots, dtype=np.int64)
+    scale = 512
+    top = 4095 * scale
+    low = np.clip(scale * normalized - scale - motion_sum, 0, top)
+    high = np.clip(scale * normalized + scale + motion_sum, 0, top)
+
+    def value(position):
+        index = np.minimum(position // (256 * scale), 15)
+        return knots[index] * 256 * scale + (knots[index + 1] - knots[index]) * (position - 256 * scale * index)
+
+    largest = np.maximum(value(low), value(high))
+    smallest = np.minimum(value(low), value(high))
+    for index in range(1, 16):
+        inside = (low < 256 * scale * index) & (256 * scale * index < high)
+        knot = knots[index] * 256 * scale
+        largest = np.where(inside, np.maximum(largest, knot), largest)
+        smallest = np.where(inside, np.minimum(smallest, knot), smallest)
+    return largest - smallest > 256 * scale
 
 
 def merge_stage(longer, v_short, ratio_short, v_long, sat_long, ratio_long, curves):
@@ -201,7 +214,11 @@ def denoise(cur, ref, ref_enable, globals_, curves):
     sf = (total * RECIP[count] + 16384) >> 15
 
     out = np.clip(ref + ((alpha * (sf - ref) + 32) >> 6), 0, 4095)
-    return out, sf, alpha, count, normalized
+    if ref_enable:
+        near = motion_near_step(curves.motion, normalized, motion_sum)
+    else:
+        near = np.zeros(centre.shape, dtype=bool)
+    return out, sf, alpha, count, normalized, near
 
 
 def statistics(frame, globals_, out, raw_e0, raw_short):
@@ -243,7 +260,6 @@ def run_frame(frame, globals_, curves, e0, e1=None, e2=None, ref=None):
     # Tone
     cur = tone_map(curves.tone, linear)
     segment, _ = tone_segment(linear)
-    tone_listed = tone_near_start(linear)
 
     # Reference and denoise
     if frame.ref_enable:
@@ -252,12 +268,12 @@ def run_frame(frame, globals_, curves, e0, e1=None, e2=None, ref=None):
         ref_plane = np.asarray(ref, dtype=np.int64)[:height, :width] & 0xFFF
     else:
         ref_plane = np.zeros((height, width), dtype=np.int64)
-    out, sf, alpha, count, normalized = denoise(cur, ref_plane, frame.ref_enable, globals_, curves)
+    out, sf, alpha, count, normalized, motion_listed = denoise(cur, ref_plane, frame.ref_enable, globals_, curves)
 
     # Statistics
     stats, bins, sat_count, dark_count = statistics(frame, globals_, out, raws[0], raws[-1])
 
-    return Result(out=out.astype(np.uint16), stats=stats, listed=ghost_listed | tone_listed, cur=cur,
+    return Result(out=out.astype(np.uint16), stats=stats, listed=ghost_listed | motion_listed, cur=cur,
                   linear=linear, ref=ref_plane, sf=sf, alpha=alpha, count=count, motion=normalized,
-                  segment=segment, weights=weights, ghost_listed=ghost_listed, tone_listed=tone_listed,
+                  segment=segment, weights=weights, ghost_listed=ghost_listed, motion_listed=motion_listed,
                   histogram=bins, saturated=sat_count, dark=dark_count)

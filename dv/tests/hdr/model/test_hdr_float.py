@@ -79,6 +79,7 @@ def test_wide_ramp(curve_set):
 
 @pytest.mark.parametrize("seed", range(4))
 def test_random_samples(seed):
+    """Random samples and curves, with a reference near the frame's own tone output"""
     rng = np.random.default_rng(1000 + seed)
     curves = random_curves(rng)
     globals_ = Globals(black=tuple(int(b) for b in rng.integers(0, 256, 4)), sat_level=int(rng.integers(2048, 4096)),
@@ -86,7 +87,9 @@ def test_random_samples(seed):
     frame = Frame(width=64, height=24, cfa=seed, exposures=3, ref_enable=True,
                   e1_ratio=int(rng.integers(0x100, 0x1000)), e2_ratio=int(rng.integers(0x1000, 0x10000)))
     raws = [random_raw(frame.height, frame.width, rng) for _ in range(3)]
-    check(frame, globals_, curves, raws, random_raw(frame.height, frame.width, rng), f"random {seed}")
+    plain = run_frame(dataclasses.replace(frame, ref_enable=False), globals_, curves, *raws)
+    ref = np.clip(plain.cur + rng.integers(-8, 9, size=plain.cur.shape), 0, 4095)
+    check(frame, globals_, curves, raws, ref, f"random {seed}")
 
 
 def test_moving_edge_ghost():
@@ -122,9 +125,11 @@ def test_steep_motion_curve():
     motion[11:] = 64
     curves = Curves(weight=np.full(17, 256), ghost=np.full(17, 4095), tone=np.minimum(tone_inputs(), 4095),
                     sigma=np.full(33, 16), inv_sigma=inverse, motion=motion)
-    frame = Frame(width=16, height=8, exposures=1, ref_enable=True)
-    raw = np.full((8, 16), 451)
-    ref = np.full((8, 16), 1872)
+    frame = Frame(width=64, height=24, exposures=1, ref_enable=True)
+    raw = np.full((24, 64), 451)
+    ref = raw.copy()
+    ref[4:11, 18:27] = 1872
     result = run_frame(frame, Globals(), curves, raw, ref=ref)
-    assert result.motion[4, 8] == 2797 and result.alpha[4, 8] == 59
+    assert result.motion[7, 22] == 2797 and result.alpha[7, 22] == 59
+    assert result.listed[7, 22]
     check(frame, Globals(), curves, [raw], ref, "steep motion curve")

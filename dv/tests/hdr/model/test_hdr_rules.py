@@ -223,6 +223,17 @@ def test_reference_blend():
     assert np.all(quarter.out == 1003 + ((16 * -3 + 32) >> 6))
 
 
+@pytest.mark.parametrize("motion_knots, listed", [(np.full(17, 20), False), (np.arange(17) * 4, False),
+                                                  (np.minimum(np.arange(17) * 64, 64), True)])
+def test_motion_listing_band(motion_knots, listed):
+    cur = np.full((8, 16), 1000)
+    ref = np.full((8, 16), 1100)
+    result = single(cur, curves=curves_with(motion=motion_knots, inv_sigma=np.full(33, 64)), ref=ref,
+                    ref_enable=True)
+    assert result.motion[4, 8] == 225
+    assert bool(result.listed[4, 8]) is listed
+
+
 # Statistics record
 
 def test_statistics_record():

@@ -3,9 +3,9 @@
 import cocotb
 import numpy as np
 
-from hdrmodel import Globals, natural_scene, typical_curves
+from hdrmodel import Frame, Globals, expose, natural_scene, run_frame, typical_curves
 from hdrtb import (Allocator, HdrBench, Reason, check_output, check_reads, describe, make_job, ordering, place,
-                   predict)
+                   predict, read_output)
 
 FRAME_GAP = 32
 
@@ -161,3 +161,38 @@ async def test_chained_queue(dut):
 @cocotb.test()
 async def test_wide_frame(dut):
     await run_independent(dut, 9, [dict(width=640, height=8, exposures=3, cfa=1, ref_enable=True)])
+
+
+@cocotb.test()
+async def test_static_scene_gain(dut):
+    """Eight chained frames of a static noisy scene gain at least 6 dB of PSNR over their input"""
+    bench, rng = await setup(dut, 10)
+    allocator = Allocator(rng)
+    width, height = 48, 24
+    globals_ = Globals(black=(64, 60, 58, 66), sat_level=4000, dark_level=72, sigma_k=0x20)
+    curves = typical_curves(read_noise=3.0, electrons_per_code=2.0)
+    radiance = natural_scene(height, width, np.random.default_rng(3), peak=2500.0, floor=60.0)
+    clean = run_frame(Frame(width=width, height=height), globals_, curves,
+                      expose(radiance, 0x100, globals_.black)).cur
+    noise = np.random.default_rng(11)
+    jobs = []
+    for index in range(8):
+        previous = jobs[-1] if jobs else None
+        job = make_job(rng, width, height, exposures=1, ref_enable=previous is not None, frame_id=0xA0 + index,
+                       curves=curves, globals_=globals_, radiance=radiance,
+                       ref=previous.expected.out if previous else None)
+        job.raws = [expose(radiance, 0x100, globals_.black, 0, noise, read_noise=3.0, electrons_per_code=2.0)]
+        place(bench, job, allocator, ref_buffer=previous.place.streams["OUT"] if previous else None, rng=rng)
+        predict(job)
+        jobs.append(job)
+    await program(bench, jobs)
+    await push_all(bench, jobs)
+    verify(bench, jobs)
+
+    def psnr(image):
+        return 10.0 * np.log10(4095.0 ** 2 / np.mean((image.astype(float) - clean) ** 2))
+
+    last = jobs[-1]
+    gain = psnr(read_output(bench, last)) - psnr(last.expected.cur)
+    bench.log.info("PSNR gain after eight frames: %.2f dB", gain)
+    assert gain >= 6.0, f"PSNR gain {gain:.2f} dB"

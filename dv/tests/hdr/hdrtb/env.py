@@ -35,7 +35,9 @@ class HdrBench:
         self.seed = seed
         self.watchdog_task = None
         self.read_starts = []
+        self.read_lasts = 0
         self.write_responses = []
+        self.write_beats = 0
 
         # Idle inputs and clock
         for name in ("s_axil_awvalid", "s_axil_wvalid", "s_axil_bready", "s_axil_arvalid", "s_axil_rready",
@@ -86,6 +88,10 @@ class HdrBench:
                 waiting = str(dut.m_axi_arready.value) != "1"
             if str(dut.m_axi_bvalid.value) == "1" and str(dut.m_axi_bready.value) == "1":
                 self.write_responses.append(self.cycle)
+            if str(dut.m_axi_rvalid.value) == "1" and str(dut.m_axi_rready.value) == "1":
+                self.read_lasts += str(dut.m_axi_rlast.value) == "1"
+            if str(dut.m_axi_wvalid.value) == "1" and str(dut.m_axi_wready.value) == "1":
+                self.write_beats += 1
 
     async def cycles(self, count):
         await ClockCycles(self.dut.clk, count)
@@ -109,6 +115,47 @@ class HdrBench:
             unknown = [name for name in CONTROL_OUTPUTS if not known(getattr(self.dut, name))]
             assert not unknown, f"control outputs unknown after reset: {unknown}"
             await RisingEdge(self.dut.clk)
+
+    async def wait_mid_burst(self, reads=4, timeout=100_000):
+        """Wait for a cycle inside a write burst with at least reads read bursts outstanding"""
+        dut = self.dut
+        for _ in range(timeout):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            outstanding = len(self.dram.reads) - self.read_lasts
+            inside = (str(dut.m_axi_wvalid.value) == "1" and str(dut.m_axi_wready.value) == "1"
+                      and str(dut.m_axi_wlast.value) == "0")
+            if inside and outstanding >= reads:
+                return outstanding
+        raise AssertionError(f"no write beat with {reads} reads outstanding in {timeout} cycles")
+
+    async def reset_with_access(self, cycles=8):
+        """Reset in mid-traffic, then read ID from the first cycle after the release"""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            busy = [name for name in QUIET_IN_RESET if str(getattr(dut, name).value) != "0"]
+            assert not busy, f"in reset these are not low: {busy}"
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        released = self.cycle
+        read = cocotb.start_soon(self.read_raw(REGISTERS["ID"]))
+        first = None
+        while first is None:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if str(dut.s_axil_arvalid.value) == "1":
+                first = self.cycle - released
+        value, resp = await read
+        self.dram.reads.clear()
+        self.dram.writes.clear()
+        self.read_lasts = 0
+        self.read_starts.clear()
+        self.write_responses.clear()
+        return value, resp, first
 
     # Watchdog
 

@@ -196,3 +196,43 @@ async def test_static_scene_gain(dut):
     gain = psnr(read_output(bench, last)) - psnr(last.expected.cur)
     bench.log.info("PSNR gain after eight frames: %.2f dB", gain)
     assert gain >= 6.0, f"PSNR gain {gain:.2f} dB"
+
+
+@cocotb.test()
+async def test_reset_mid_frame(dut):
+    """Reset inside a write burst with reads outstanding, an access right after it, then a clean frame"""
+    bench, rng = await setup(dut, 11)
+    allocator = Allocator(rng)
+    old = make_job(rng, 128, 8, exposures=3, cfa=2, ref_enable=True, frame_id=0xB0)
+    place(bench, old, allocator, rng=rng)
+    predict(old)
+    await program(bench, [old])
+    await push_all_nowait(bench, [old])
+    outstanding = await bench.wait_mid_burst(reads=4)
+    bench.log.info("reset with %d read bursts outstanding inside a write burst", outstanding)
+
+    value, resp, first = await bench.reset_with_access()
+    bench.log.info("ID read from cycle %d after the reset: 0x%08x, response %d", first, value, resp)
+    assert resp == 0 and value == 0x5148_4452, f"first access after reset answered 0x{value:08x}, response {resp}"
+    assert first <= 1, f"the first access waited {first} cycles"
+
+    old_out = bench.dram.fetch(old.place.streams["OUT"][0], old.place.streams["OUT"][1] * old.frame.height)
+    await bench.write("INT_ENABLE", 0xF)
+    await bench.write("CTRL", 1)
+    new = make_job(rng, 40, 8, exposures=2, cfa=1, ref_enable=True, frame_id=0xB1)
+    place(bench, new, allocator, rng=rng)
+    predict(new)
+    await program(bench, [new])
+    await push_all(bench, [new])
+    verify(bench, [new])
+    stray = [hex(b.address) for b in bench.dram.writes
+             if not (new.place.streams["OUT"][0] <= b.address < new.place.stats + 512)]
+    assert not stray, f"writes after the reset outside the new frame: {stray[:4]}"
+    assert bench.dram.fetch(old.place.streams["OUT"][0], len(old_out)) == old_out, "the old output changed"
+
+
+async def push_all_nowait(bench, jobs):
+    await bench.program_globals(jobs[0].globals_)
+    for job in jobs:
+        reason = await bench.push(job)
+        assert reason == Reason.ACCEPTED, f"{describe(job)} refused with reason {reason}"

@@ -57,11 +57,6 @@ class Curves:
                 raise ValueError(f"{name} needs {knots} knots, not {values.shape}")
             setattr(self, name, np.minimum(values & mask, largest))
 
-    @classmethod
-    def stored(cls, **programmed):
-        """Curves as the block stores them after the field masks and clamps"""
-        return cls(**programmed)
-
 
 @dataclass
 class Result:

@@ -4,9 +4,6 @@ import numpy as np
 
 from .model import channel_map
 
-CHANNEL_GAIN = (0.55, 1.0, 1.0, 0.45)
-
-
 def natural_scene(height, width, rng, peak=3000.0, floor=40.0):
     """Smooth shading, flat patches, a disc and a fine texture, in E0 units"""
     y, x = np.mgrid[0:height, 0:width].astype(float)

@@ -1,6 +1,6 @@
 # Frame placement, stimulus and checks against the model
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 import numpy as np
 
@@ -31,7 +31,6 @@ class Job:
     ref: np.ndarray = None
     place: Placement = None
     expected: object = None
-    notes: list = field(default_factory=list)
 
     def used_streams(self):
         streams = ["E0", "E1", "E2"][:self.frame.exposures]

@@ -149,15 +149,30 @@ module sqb_hdr_curves
     end
   end
 
+  // Read 0 past the last knot of a curve rather than an undefined value
   always_ff @(posedge clk) begin
     if (request_valid && !request_write) begin
       read_curve <= request_curve;
-      read_weight <= weight[request_bank][request_knot[MERGE_KNOT_W-1:0]];
-      read_ghost <= ghost[request_bank][request_knot[MERGE_KNOT_W-1:0]];
-      read_tone <= tone[request_bank][request_knot];
-      read_sigma <= sigma[request_bank][request_knot[SIGMA_KNOT_W-1:0]];
-      read_inv_sigma <= inv_sigma[request_bank][request_knot[SIGMA_KNOT_W-1:0]];
-      read_motion <= motion[request_bank][request_knot[MOTION_KNOT_W-1:0]];
+      read_weight <= '0;
+      read_ghost <= '0;
+      read_tone <= '0;
+      read_sigma <= '0;
+      read_inv_sigma <= '0;
+      read_motion <= '0;
+      if (request_knot < KNOT_W'(MERGE_KNOTS)) begin
+        read_weight <= weight[request_bank][request_knot[MERGE_KNOT_W-1:0]];
+        read_ghost  <= ghost[request_bank][request_knot[MERGE_KNOT_W-1:0]];
+      end
+      if (request_knot < KNOT_W'(TONE_KNOTS)) begin
+        read_tone <= tone[request_bank][request_knot];
+      end
+      if (request_knot < KNOT_W'(SIGMA_KNOTS)) begin
+        read_sigma <= sigma[request_bank][request_knot[SIGMA_KNOT_W-1:0]];
+        read_inv_sigma <= inv_sigma[request_bank][request_knot[SIGMA_KNOT_W-1:0]];
+      end
+      if (request_knot < KNOT_W'(MOTION_KNOTS)) begin
+        read_motion <= motion[request_bank][request_knot[MOTION_KNOT_W-1:0]];
+      end
     end
   end
 

@@ -470,8 +470,16 @@ module sqb_hdr_regs
         read_value[12]  = frame_bank;
       end
       KEY_FRAME_ID: read_value[15:0] = frame_id;
-      KEY_BASE: read_value = frame_base[read_access.index];
-      KEY_STRIDE: read_value = frame_stride[read_access.index];
+      KEY_BASE: begin
+        if (read_access.index < 3'(FRAME_STREAMS)) begin
+          read_value = frame_base[read_access.index];
+        end
+      end
+      KEY_STRIDE: begin
+        if (read_access.index < 3'(FRAME_STREAMS)) begin
+          read_value = frame_stride[read_access.index];
+        end
+      end
       KEY_STATS_BASE: read_value = frame_stats_base;
       KEY_RATIO: read_value[RATIO_W-1:0] = frame_ratio[read_access.index[0]];
       KEY_BLACK: read_value[PIX_W-1:0] = globals.black[read_access.index[1:0]];

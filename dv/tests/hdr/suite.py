@@ -56,4 +56,12 @@ HDR_SUITE = [
         "filelists": ["dv/tests/hdr/unit/host/host_tb.f"],
         "random_init": "sqb_hdr_regs",
     },
+    {
+        **unit("host", "sqb_hdr_host_tb"),
+        "name": "hdr_host_narrow",
+        "filelists": ["dv/tests/hdr/unit/host/host_tb.f"],
+        "defines": ["SQB_HDR_MAX_WIDTH=256"],
+        "env": ["HDR_MAX_WIDTH=256"],
+        "random_init": "sqb_hdr_regs",
+    },
 ]

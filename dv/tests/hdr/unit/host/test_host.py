@@ -43,6 +43,9 @@ ID_VALUE = 0x51484452
 STREAM_BEATS = 64
 MAX_WIDTH = int(os.environ.get("HDR_MAX_WIDTH", "2048"))
 
+# Width of the frames that pass the checks in either build
+FRAME_W = min(640, MAX_WIDTH - 16)
+
 CTRL_ENABLE, CTRL_ABORT, CTRL_RESUME = 1, 2, 4
 INT_FRAME_DONE, INT_FRAME_ERROR, INT_PUSH_REFUSED, INT_ABORT_DONE = 1, 2, 4, 8
 
@@ -123,9 +126,9 @@ def store_value(curve, value):
 
 def default_frame():
     return {
-        "width": 640, "height": 360, "cfa": 1, "exposures": 3, "ref_enable": 1, "bank": 1, "frame_id": 0x1234,
+        "width": FRAME_W, "height": 360, "cfa": 1, "exposures": 3, "ref_enable": 1, "bank": 1, "frame_id": 0x1234,
         "base": [0x10000000, 0x11000000, 0x12000000, 0x13000000, 0x14000000],
-        "stride": [1280, 1280, 1296, 2048, 1280],
+        "stride": [2 * FRAME_W, 2 * FRAME_W, 2 * FRAME_W + 16, 2048, 2 * FRAME_W],
         "stats_base": 0x15000000, "ratio": [0x0800, 0x4000],
     }
 
@@ -467,17 +470,17 @@ async def test_push_reasons(dut):
     case("unused E2 ratio", exposures=2, ratio_1=0)
     case("unused E1 ratio", exposures=1, ratio_0=0, ratio_1=0)
     case("E0 base", base_0=0x10000008)
-    case("E1 stride", stride_1=1288)
+    case("E1 stride", stride_1=2 * FRAME_W + 8)
     case("OUT base", base_4=0x14000004)
-    case("REF stride", stride_3=2056)
+    case("REF stride", stride_3=2 * FRAME_W + 24)
     case("stats base", stats_base=0x15000100)
     case("unused E2 base", exposures=2, base_2=0x3, stride_2=5)
     case("unused REF", ref_enable=0, base_3=0x1, stride_3=0)
-    case("E0 stride short", stride_0=1264)
+    case("E0 stride short", stride_0=2 * FRAME_W - 16)
     case("OUT stride short", stride_4=16)
-    case("REF stride short", stride_3=1264)
-    case("E2 stride short", stride_2=1264)
-    case("stride equal", stride_0=1280)
+    case("REF stride short", stride_3=2 * FRAME_W - 16)
+    case("E2 stride short", stride_2=2 * FRAME_W - 16)
+    case("stride equal", stride_0=2 * FRAME_W)
     case("stride over 32 bits of width", stride_0=0xFFFFFFF0)
 
     # Two reasons, the first in table order wins
@@ -511,7 +514,7 @@ async def test_push_reasons(dut):
     await bench.write_frame(frame)
     assert await bench.push() == WIDTH
     await bench.write(INT_STATUS, 0xF)
-    frame["width"] = 640
+    frame["width"] = FRAME_W
     frame["frame_id"] = 0x77
     await bench.write_frame(frame)
     await bench.write(PUSH, 0xFFFFFFFE)
@@ -530,7 +533,7 @@ async def test_queue_full_and_take(dut):
     for index in range(3):
         frame = default_frame()
         frame["frame_id"] = 0x100 + index
-        frame["width"] = 640 + 16 * index
+        frame["width"] = FRAME_W - 16 * index
         frame["stride"] = [2048] * 5
         frame["bank"] = index & 1
         frame["cfa"] = index
@@ -606,7 +609,7 @@ async def test_globals_copied_at_push(dut):
 
     dut._log.info("rewriting every global setting and frame register while the frame is queued")
     second = default_frame()
-    second.update(width=320, height=240, frame_id=0x4321, bank=0, cfa=3, stride=[640] * 5)
+    second.update(width=FRAME_W - 64, height=240, frame_id=0x4321, bank=0, cfa=3, stride=[2 * FRAME_W] * 5)
     second_globals = {"black": [1, 2, 3, 4], "sat_level": 0x800, "dark_level": 5, "sigma_k": 0x11}
     await bench.write_globals(second_globals)
     bench.check_head(first, first_globals, "queued frame after a global write")
@@ -868,3 +871,259 @@ async def test_ctrl_and_status(dut):
     for stream, addr in enumerate(PERF_WAIT):
         assert await bench.read(addr) == 0x11 * (stream + 1)
     assert await bench.read(PERF_WAIT_OUT) == 0xFFFFFFFF
+
+
+class Model:
+    """Register, queue and curve state of the host port, from the specification."""
+
+    def __init__(self):
+        self.regs = {addr: reset for addr, (reset, _) in RW_REGS.items()}
+        self.queue = []
+        self.int_status = 0
+        self.push_status = 0
+        self.err_status = 0
+        self.done_status = 0
+        self.curves = {}
+        self.run_valid = 0
+        self.run_bank = 0
+
+    def frame(self):
+        regs = self.regs
+        mode = regs[FRAME_MODE]
+        return {
+            "width": regs[FRAME_WIDTH], "height": regs[FRAME_HEIGHT], "cfa": mode & 3,
+            "exposures": (mode >> 4) & 7, "ref_enable": (mode >> 8) & 1, "bank": (mode >> 12) & 1,
+            "frame_id": regs[FRAME_ID], "base": [regs[a] for a in BASE], "stride": [regs[a] for a in STRIDE],
+            "stats_base": regs[STATS_BASE], "ratio": [regs[E1_RATIO], regs[E2_RATIO]],
+        }
+
+    def globals(self):
+        regs = self.regs
+        return {"black": [regs[a] for a in BLACK], "sat_level": regs[SAT_LEVEL],
+                "dark_level": regs[DARK_LEVEL], "sigma_k": regs[SIGMA_K]}
+
+    def write(self, addr, value):
+        """Apply a register write and return the expected response."""
+        if addr in RW_REGS:
+            self.regs[addr] = value & RW_REGS[addr][1]
+            if addr == INT_STATUS:
+                self.int_status &= ~value
+            return OKAY
+        if addr == INT_STATUS:
+            self.int_status &= ~value & 0xF
+            return OKAY
+        if addr == PUSH:
+            if value & 1:
+                self.push()
+            return OKAY
+        if addr in RO_REGS:
+            return OKAY
+        return self.curve_write(addr, value)
+
+    def push(self):
+        frame = self.frame()
+        reason = push_reason(frame, len(self.queue))
+        self.push_status = reason | (frame["frame_id"] << 16)
+        if reason == OK:
+            frame["exposures"] &= 3
+            self.queue.append((frame, self.globals()))
+        else:
+            self.int_status |= INT_PUSH_REFUSED
+
+    def curve(self, addr):
+        bank = (addr >> 12) - 1
+        if bank not in (0, 1):
+            return None
+        offset = addr & 0xFFF
+        for curve in CURVES:
+            if curve[1] <= offset < curve[1] + 4 * curve[2]:
+                return bank, curve
+        return None
+
+    def bank_busy(self, bank):
+        return (self.run_valid and self.run_bank == bank) or any(f["bank"] == bank for f, _ in self.queue)
+
+    def curve_write(self, addr, value):
+        found = self.curve(addr)
+        if found is None:
+            return SLVERR
+        bank, curve = found
+        if self.bank_busy(bank):
+            return SLVERR
+        self.curves[addr] = store_value(curve, value)
+        return OKAY
+
+    def read(self, addr, live):
+        """Expected (response, data) of a read, or data None where the value is undefined."""
+        if addr in RW_REGS:
+            return OKAY, self.regs[addr]
+        fixed = {
+            ID: ID_VALUE, CONFIG: RO_REGS[CONFIG], INT_STATUS: self.int_status, PUSH: 0,
+            PUSH_STATUS: self.push_status, ERR_STATUS: self.err_status, DONE_STATUS: self.done_status,
+            STATUS: live["status"] | (len(self.queue) << 4), PERF_CYCLES: live["cycles"],
+            PERF_WAIT_OUT: live["out"], **{a: live["wait"][i] for i, a in enumerate(PERF_WAIT)},
+        }
+        if addr in fixed:
+            return OKAY, fixed[addr]
+        if self.curve(addr) is None:
+            return SLVERR, 0
+        return OKAY, self.curves.get(addr)
+
+
+def random_frame(rng):
+    """A frame that passes the checks, or fails one of them."""
+    width = rng.randrange(8, MAX_WIDTH // 2 + 1) * 2
+    frame = default_frame()
+    frame.update(width=width, height=rng.randrange(4, 2049) * 2, cfa=rng.randrange(4),
+                 exposures=rng.randrange(1, 4), ref_enable=rng.randrange(2), bank=rng.randrange(2),
+                 frame_id=rng.getrandbits(16), stats_base=rng.getrandbits(23) << 9,
+                 ratio=[rng.randrange(0x100, 0x10000), rng.randrange(0x100, 0x10000)])
+    frame["base"] = [rng.getrandbits(28) << 4 for _ in range(5)]
+    frame["stride"] = [(2 * width + 16 * rng.randrange(0, 64)) & ~15 for _ in range(5)]
+    frame["stride"] = [s if s >= 2 * width else s + 16 for s in frame["stride"]]
+    fault = rng.randrange(10)
+    if fault == 0:
+        frame["width"] ^= rng.choice([1, 0x1000, 0x800])
+    elif fault == 1:
+        frame["height"] = rng.choice([frame["height"] + 1, 6, 0, 4098, 0x1FFE])
+    elif fault == 2:
+        frame["exposures"] = rng.choice([0, 4, 5, 6, 7])
+    elif fault == 3:
+        frame["ratio"][rng.randrange(2)] = rng.randrange(0, 0x100)
+    elif fault == 4:
+        stream = rng.randrange(5)
+        field = rng.choice(["base", "stride"])
+        frame[field][stream] |= rng.choice([1, 2, 4, 8])
+    elif fault == 5:
+        frame["stats_base"] |= 16 << rng.randrange(5)
+    elif fault == 6:
+        frame["stride"][rng.randrange(5)] = rng.randrange(0, 2 * width, 16)
+    return frame
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random register, push, take, curve and frame control traffic with back-pressure, against the model."""
+    seed = int(os.environ.get("HDR_HOST_SEED", "7"))
+    operations = int(os.environ.get("HDR_HOST_OPERATIONS", "1500"))
+    bench = await setup(dut, seed)
+    rng = bench.rng
+    model = Model()
+
+    def pauses(chance):
+        while True:
+            yield int(rng.random() < chance)
+
+    bench.axil.write_if.aw_channel.set_pause_generator(pauses(0.3))
+    bench.axil.write_if.w_channel.set_pause_generator(pauses(0.3))
+    bench.axil.write_if.b_channel.set_pause_generator(pauses(0.3))
+    bench.axil.read_if.ar_channel.set_pause_generator(pauses(0.3))
+    bench.axil.read_if.r_channel.set_pause_generator(pauses(0.3))
+
+    live = {"status": 0, "cycles": rng.getrandbits(32), "out": rng.getrandbits(32),
+            "wait": [rng.getrandbits(32) for _ in range(4)]}
+    dut.ctl_perf_cycles.value = live["cycles"]
+    dut.ctl_perf_wait_out.value = live["out"]
+    dut.ctl_perf_wait_stream.value = sum(w << (32 * i) for i, w in enumerate(live["wait"]))
+
+    curve_addrs = [bank_addr(b, c[1] + 4 * k) for b in (0, 1) for c in CURVES for k in range(c[2])]
+    read_addrs = list(RW_REGS) + list(RO_REGS)
+    counts = {}
+
+    async def write(addr, value):
+        expected = model.write(addr, value)
+        await bench.write(addr, value, expect_resp=expected)
+
+    async def read(addr):
+        resp, data = model.read(addr, live)
+        got = await bench.read(addr, expect_resp=resp)
+        if data is not None:
+            assert got == data, f"read {addr:#06x}: {got:#x}, expected {data:#x}"
+
+    for step in range(operations):
+        op = rng.choices(["write", "read", "frame", "push", "take", "event", "run", "curve_write",
+                          "curve_read", "unmapped", "both"],
+                         weights=[10, 12, 4, 8, 6, 5, 3, 12, 8, 2, 6])[0]
+        counts[op] = counts.get(op, 0) + 1
+        if step % 250 == 0:
+            dut._log.info("step %d, queue level %d, %s", step, len(model.queue), counts)
+        if op == "write":
+            addr = rng.choice(list(RW_REGS) + [INT_STATUS, PUSH_STATUS, STATUS])
+            value = rng.getrandbits(32)
+            if addr == CTRL:
+                value &= ~(CTRL_ABORT | CTRL_RESUME)
+            await write(addr, value)
+        elif op == "read":
+            await read(rng.choice(read_addrs))
+        elif op == "frame":
+            frame = random_frame(rng)
+            for addr, value in [(FRAME_WIDTH, frame["width"]), (FRAME_HEIGHT, frame["height"]),
+                                (FRAME_MODE, mode_word(frame)), (FRAME_ID, frame["frame_id"]),
+                                (STATS_BASE, frame["stats_base"]), (E1_RATIO, frame["ratio"][0]),
+                                (E2_RATIO, frame["ratio"][1])] + \
+                    [(BASE[s], frame["base"][s]) for s in range(5)] + \
+                    [(STRIDE[s], frame["stride"][s]) for s in range(5)]:
+                await write(addr, value)
+        elif op == "push":
+            await write(PUSH, 1)
+            await read(PUSH_STATUS)
+        elif op == "take":
+            await FallingEdge(dut.clk)
+            assert val(dut.queue_valid) == int(bool(model.queue))
+            if model.queue:
+                frame, globals_ = model.queue.pop(0)
+                bench.check_head(frame, globals_, f"step {step}")
+                await bench.take()
+        elif op == "event":
+            kind = rng.choice(["done", "error", "abort_done"])
+            if kind == "done":
+                frame_id = rng.getrandbits(16)
+                await bench.pulse(ctl_done=1, ctl_done_id=frame_id)
+                count = ((model.done_status >> 16) + 1) & 0xFFFF
+                model.done_status = frame_id | (count << 16)
+                model.int_status |= INT_FRAME_DONE
+            elif kind == "error":
+                stream, resp, frame_id = rng.randrange(6), rng.choice([2, 3]), rng.getrandbits(16)
+                await bench.pulse(ctl_error=1, ctl_error_stream=stream, ctl_error_resp=resp,
+                                  ctl_error_id=frame_id)
+                model.err_status = stream | (resp << 4) | (1 << 8) | (frame_id << 16)
+                model.int_status |= INT_FRAME_ERROR
+            else:
+                await bench.pulse(ctl_abort_done=1)
+                model.queue = []
+                model.int_status |= INT_ABORT_DONE
+        elif op == "run":
+            model.run_valid = rng.randrange(2)
+            model.run_bank = rng.randrange(2)
+            live["status"] = rng.randrange(8)
+            dut.ctl_run_valid.value = model.run_valid
+            dut.ctl_run_bank.value = model.run_bank
+            dut.ctl_busy.value = live["status"] & 1
+            dut.ctl_halted.value = (live["status"] >> 1) & 1
+            dut.ctl_aborting.value = (live["status"] >> 2) & 1
+        elif op == "curve_write":
+            await write(rng.choice(curve_addrs), rng.getrandbits(32))
+        elif op == "curve_read":
+            # Unwritten knots are undefined and read as unknown bits in simulation
+            if model.curves:
+                await read(rng.choice(list(model.curves)))
+        elif op == "unmapped":
+            addr = rng.choice(UNMAPPED + [bank_addr(rng.randrange(2), o) for o in UNLISTED_CURVE])
+            await write(addr, rng.getrandbits(32))
+            await read(addr)
+        else:
+            # A write and a read at once, on different registers
+            write_addr = rng.choice(list(RW_REGS) + curve_addrs)
+            if write_addr == CTRL:
+                continue
+            read_addr = rng.choice([a for a in read_addrs + list(model.curves) if a != write_addr])
+            value = rng.getrandbits(32)
+            write_task = cocotb.start_soon(write(write_addr, value))
+            await read(read_addr)
+            await write_task
+
+        assert val(dut.irq) == int(bool(model.int_status & model.regs[INT_ENABLE])), f"irq at step {step}"
+
+    dut._log.info("finished %d operations: %s", operations, counts)
+    for addr in read_addrs:
+        await read(addr)

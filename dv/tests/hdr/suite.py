@@ -43,7 +43,12 @@ def top(name, filelists=HDR, **options):
     return entry
 
 
+WINDOW = dict(unit("window", "sqb_hdr_window_tb", extra=checkers("denoise")),
+              random_init="sqb_hdr_window_tb")
+
 HDR_SUITE = [
+    # Frame control builds alone, with the package and the interfaces it uses
+    dict(unit("ctrl", "sqb_hdr_ctrl_tb"), filelists=["dv/tests/hdr/unit/ctrl/ctrl_tb.f"]),
     {
         "name": "hdr_model",
         "block": "hdr",
@@ -64,4 +69,15 @@ HDR_SUITE = [
         "env": ["HDR_MAX_WIDTH=256"],
         "random_init": "sqb_hdr_regs",
     },
+    # The DMA bench builds from its own list, so it runs before the other units exist
+    {
+        **unit("dma", "sqb_hdr_dma_tb"),
+        "filelists": ["dv/tests/hdr/unit/dma/dma_tb.f", "rtl/macro_models.f"],
+    },
+    dict(unit("merge", "sqb_hdr_merge_tb", extra=checkers("tone")),
+         filelists=["dv/tests/hdr/unit/merge/merge_tb.f"]),
+    dict(unit("stats", "sqb_hdr_stats_tb"), filelists=["dv/tests/hdr/unit/stats/stats_tb.f"]),
+    WINDOW,
+    dict(WINDOW, name="hdr_window_narrow", filelists=NARROW),
+    top("frames"),
 ]

@@ -65,7 +65,7 @@ module sqb_hdr_curves
 
   logic unused_bits;
 
-  // Find the curve and knot of an offset; the register block passes listed offsets only
+  // Find the curve and knot of an offset. Only listed offsets come from the register block.
   assign word = table_bus.req_addr[BANK_BIT-2:2];
 
   always_comb begin

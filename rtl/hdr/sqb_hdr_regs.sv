@@ -152,7 +152,7 @@ module sqb_hdr_regs
     READ_RESPOND
   } read_state_e;
 
-  // Check order of a push after the full queue, one flag a reason
+  // Push checks after the full queue, in the order of their reasons
   typedef enum int unsigned {
     CHECK_WIDTH,
     CHECK_HEIGHT,

@@ -30,6 +30,9 @@ bind sqb_hdr_regs sqb_hdr_host_chk u_host_chk (
     .run_bank         (ctl.run_bank),
     .ctl_abort        (ctl.abort),
     .ctl_resume       (ctl.resume),
+    .push_request     (push_request),
+    .check_fail       (check_fail),
+    .check_fail_q     (check_fail_q),
     .table_req_valid  (table_bus.req_valid),
     .table_req_write  (table_bus.req_write),
     .table_req_addr   (table_bus.req_addr)

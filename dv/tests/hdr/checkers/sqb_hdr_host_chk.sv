@@ -39,6 +39,11 @@ module sqb_hdr_host_chk
     input logic ctl_abort,
     input logic ctl_resume,
 
+    // Push checks
+    input logic push_request,
+    input logic [5:0] check_fail,
+    input logic [5:0] check_fail_q,
+
     // Curve requests
     input logic table_req_valid,
     input logic table_req_write,
@@ -149,6 +154,10 @@ module sqb_hdr_host_chk
                    !(run_valid && run_bank == write_bank) &&
                    !(level != 2'd0 && entry_bank_first == write_bank) &&
                    !(level == 2'd2 && entry_bank_second == write_bank));
+
+  // Check a push sees the checks of the staged frame, not those of an earlier one
+  a_checks_current :
+  assert property (@(posedge clk) disable iff (!rst_n) push_request |-> check_fail_q == check_fail);
 
   // Check the interrupt line
   a_irq :

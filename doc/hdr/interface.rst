@@ -152,7 +152,9 @@ Register map
      - RW
      - [0] ``ENABLE``: frames are taken from the queue while set. [1]
        ``ABORT``: write 1 to abort, reads 0. [2] ``RESUME``: write 1 to leave
-       the halted state, reads 0. Reset 0.
+       the halted state, reads 0. Reset 0. ``ABORT`` and ``RESUME`` share
+       the register with ``ENABLE``, so write them with ``ENABLE`` set unless
+       you mean to clear it.
    * - 0x00C
      - ``STATUS``
      - RO
@@ -558,7 +560,8 @@ Every curve exists in two banks, and each frame names one in
    * - 0x000 to 0x040
      - merge weight
      - 17
-     - [8:0] weight in 1/256, 0 to 256. A larger value is stored as 256.
+     - [8:0] weight in 1/256, 0 to 256. A value of 257 to 511 is stored
+       as 256.
        Input ``v_l``.
    * - 0x080 to 0x0C0
      - ghost threshold
@@ -576,7 +579,8 @@ Every curve exists in two banks, and each frame names one in
    * - 0x400 to 0x440
      - motion
      - 17
-     - [6:0] alpha in 1/64, 0 to 64. A larger value is stored as 64.
+     - [6:0] alpha in 1/64, 0 to 64. A value of 65 to 127 is stored as
+       64.
        Input n.
 
 Other offsets in a bank complete with SLVERR. Curve reads are always
@@ -691,8 +695,10 @@ Requests that meet
    * - ``CTRL.ABORT`` and ``CTRL.RESUME`` in one write
      - The abort wins. The queue is emptied and the block is not halted.
    * - A push while ``ABORTING`` is set
-     - Accepted or refused as usual. An accepted frame is emptied with the
-       queue when the abort completes, so push after ``ABORT_DONE``.
+     - Accepted or refused as usual, also in the cycle in which the abort
+       completes. An accepted frame is emptied with the queue when the abort
+       completes, although ``PUSH_STATUS`` shows it accepted, so push after
+       ``ABORT_DONE``.
    * - A write of 1 to an ``INT_STATUS`` bit in the cycle in which the bit is
        set again
      - The bit stays set.

@@ -107,6 +107,7 @@ module sqb_hdr_denoise
   logic [SUM_W-1:0] p4_motion;
   logic [TAPS-1:0][PIX_W-1:0] p4_distance;
 
+  logic [SIGMA_K_W-1:0] sigma_k;
   logic [MOTION_PRODUCT_W-1:0] p5_motion_product;
   logic [THRESHOLD_W-1:0] p5_threshold;
   logic [TAPS-1:0][PIX_W-1:0] p5_distance;
@@ -228,10 +229,16 @@ module sqb_hdr_denoise
     p4_distance <= p3_distance;
   end
 
+  // Register K, so that the threshold product starts at a local register. K holds still for
+  // the frame, and the first pixel reaches stage 5 long after cfg.start.
+  always_ff @(posedge clk) begin
+    sigma_k <= cfg.frame.globals.sigma_k;
+  end
+
   // Stage 5: motion metric and sigma threshold products
   always_ff @(posedge clk) begin
     p5_motion_product <= p4_motion * p4_inv_sigma;
-    p5_threshold <= cfg.frame.globals.sigma_k * p4_sigma_num;
+    p5_threshold <= sigma_k * p4_sigma_num;
     p5_distance <= p4_distance;
   end
 

@@ -411,3 +411,16 @@ async def test_reset_mid_frame(dut):
     frame = random_frame(bench.rng, 18, 8, True)
     await bench.run_frame(frame)
     bench.check(frame, "after reset")
+
+
+@cocotb.test()
+async def test_random_sizes(dut):
+    """Random even sizes with every width residue modulo eight, settings and curves"""
+    bench = await new_bench(dut)
+    widest = int(dut.max_width.value)
+    for residue in (0, 2, 4, 6):
+        width = min(8 * bench.rng.randint(2, 12) + residue, widest)
+        height = 2 * bench.rng.randint(4, 9)
+        frame = random_frame(bench.rng, width, height, bench.rng.random() < 0.6)
+        await bench.run_frame(frame, idle_chance=bench.rng.choice([0.0, 0.1]))
+        bench.check(frame, f"random {width}x{height}")

@@ -181,6 +181,9 @@ compare of up to 32 bits. The interpolation rounding constant ``2^(F-1)``
 and the blend constant 32 sit below the shifted knot and reference values,
 so they are joined by concatenation and cost no adder. The filtered value
 sf never exceeds 4,095, because ``count * RECIP[count]`` is at most 32,770.
+While alpha is at most 64, the blend lies between r and sf, so the final
+clamp acts only on the data of empty pipeline slots, and you will find its
+two branches covered only by those.
 
 Statistics
 ----------

@@ -13,17 +13,404 @@ types of ``sqb_hdr_pkg``.
 Host port
 ---------
 
+The host port is two modules. ``sqb_hdr_regs`` holds the AXI4-Lite slave,
+every register of the specification's map, the push checks, the two-entry
+frame queue and the interrupt logic. ``sqb_hdr_curves`` holds both curve
+banks in flops (2,288 bits a bank) and drives the ``curve`` interface with the
+bank that ``cfg.frame.bank`` names. The curve storage has no reset, and only
+the request and read pipeline flags of ``sqb_hdr_curves`` are reset.
+
+Register pipeline
+~~~~~~~~~~~~~~~~~
+
+The slave takes one write and one read at a time. Address and data are
+accepted in either order and held until the response completes, so
+``awready``, ``wready`` and ``arready`` are low while an access of their
+channel is open. The decode of the address is registered before the access
+takes effect, and the read data is registered from the read mux.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Access
+     - Cycles from the last address or data handshake to the response
+   * - Register write, curve write
+     - 3 (hold, decode, commit)
+   * - Register read
+     - 3 (hold, decode, select)
+   * - Curve read
+     - 6 (hold, decode, request, three cycles in the curves)
+
+A write and a read are independent, so a write may commit while a read waits
+for its curve data. Writes have priority on ``table_bus``, and a curve read
+waits one cycle when both meet.
+
+Push and queue
+~~~~~~~~~~~~~~
+
+The six frame checks (width to stride) are evaluated on the staging
+registers every cycle and registered. Only the full check and the priority
+of the registered results are evaluated at the push. A push commits at least
+three cycles after the last staging write, so the registered results always
+belong to the staged frame. An accepted push copies the frame registers and
+the global settings into the queue entry in its commit cycle.
+
+The queue holds two ``frame_t`` entries in flops, with the oldest at
+``entry[0]``. ``queue.valid`` is high while the level is not 0, and
+``queue.frame`` is ``entry[0]``, which is undefined while ``queue.valid`` is
+low. A take (``queue.valid && queue.ready``) and a push in one cycle see the
+level before the take.
+
+Frame control interface
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The host port relies on frame control for these rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Rule
+   * - ``ctl.run_valid``, ``ctl.run_bank``
+     - High, with the frame's bank, from the cycle after the take until the
+       frame completes or its teardown ends. The bank guard covers a queued
+       frame up to and including the cycle of its take, so a gap after the
+       take would let a curve write into the bank of a starting frame.
+   * - ``ctl.done``, ``ctl.done_id``
+     - One-cycle pulse at completion. It sets ``FRAME_DONE`` and updates
+       ``DONE_STATUS`` in the same cycle.
+   * - ``ctl.error``, ``ctl.error_stream``, ``ctl.error_resp``,
+       ``ctl.error_id``
+     - One-cycle pulse when the error teardown ends, with the first error's
+       stream, response and frame id. ``ERR_STATUS`` is captured and
+       ``FRAME_ERROR`` is set in that cycle, so ``ERR_STATUS`` changes only
+       at the end of the teardown.
+   * - ``ctl.abort_done``
+     - One-cycle pulse. It empties the queue, including a frame pushed in
+       the same cycle, and sets ``ABORT_DONE``.
+   * - ``ctl.abort``, ``ctl.resume``
+     - One-cycle pulses in the cycle after the ``CTRL`` write commits.
+       ``resume`` is not raised when the same write sets ``ABORT``.
+   * - ``ctl.perf_*``
+     - Read live when a counter register is read.
+
+Curve banks
+~~~~~~~~~~~
+
+``table_bus`` carries one request a cycle, with no back-pressure. The
+register block sends only listed offsets, and only writes into a bank that no
+running or queued frame names, so ``sqb_hdr_curves`` decodes without checks.
+A write lands one cycle after its request. A read returns ``rsp_valid`` with
+the formatted word three cycles after its request, and writes return no
+response. Weight and motion knots are clamped on the write from their field
+bits (``[8:0]`` to 256, ``[6:0]`` to 64), and bits outside the fields are
+dropped.
+
+``cfg.frame.bank`` selects the bank of the ``curve`` outputs through one
+multiplexer level from the storage flops. It must be stable while a frame
+runs.
+
 Frame control
 -------------
+
+Frame control (``sqb_hdr_ctrl``) runs one frame at a time. It takes the
+queue head, starts both DMA sides, issues one slot per cycle into the merge
+unit, and ends the frame on completion or after a teardown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Meaning
+   * - Idle
+     - No frame runs. The queue head is taken (``queue.ready`` for one
+       cycle) when ``ctl.enable`` is set, the block is neither halted nor
+       aborting, no abort is requested in that cycle, and ``rd.idle`` and
+       ``wr.idle`` are both high.
+   * - Run
+     - The frame is held in ``cfg.frame``. ``cfg.start``, ``rd.start`` and
+       ``wr.start`` pulse in the cycle after the take, and slots are issued
+       until the last one. The frame completes on ``wr.done``.
+   * - Teardown
+     - Entered on ``rd.error``, ``wr.error`` or ``ctl.abort`` while the
+       frame runs. No slot is issued, and ``rd.stop`` and ``wr.stop`` are
+       held high until the frame ends.
+
+``cfg.active``, ``ctl.busy`` and ``ctl.run_valid`` are high in Run and
+Teardown, from the cycle after the take until the cycle before the end
+pulse. ``ctl.run_bank`` is the bank of ``cfg.frame``.
+
+Issue
+~~~~~
+
+The raster position (x, y) of the next slot is held in registers together
+with its flags: a flush column (x at least W), a flush row (y at least H),
+the last column and the last row. The flags of the following slot are
+set from one increment and one equality compare against W or H, so the issue
+decision reads only registers and the stream valid signals. A slot is issued
+when these hold:
+
+* every used stream has a pixel (E0, E1 with two or more exposures, E2 with
+  three, REF with ``REF_ENABLE``), or the slot is a flush slot;
+* a credit is free, if the slot starts an output beat.
+
+A slot at x and y of 2 or more with ``(x - 2) mod 8 = 0`` starts an output
+beat. A pixel slot pulses ``take`` on every used stream in its issue cycle.
+``slot.valid``, ``slot.pos`` and ``slot.sample`` are registered and follow
+one cycle later, with 0 in the samples of unused streams and of flush slots.
+Issue sustains one slot per cycle while inputs and credits allow.
+
+Credits
+~~~~~~~
+
+The credit counter is set to ``OUT_BEATS`` (64) at the take. A slot that
+starts an output beat takes one credit, and each ``wr.credit`` pulse returns
+one. A return counts from the cycle after its pulse. Rows 0 and 1 emit no
+output and take no credit, so a frame of any width fills the line buffers
+before it needs a credit.
+
+Completion and frame gap
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The frame completes in the cycle of ``wr.done``. ``ctl.done`` pulses in the
+next cycle with ``ctl.done_id``, and a queued frame can be taken in that same
+cycle, so its ``rd.start`` comes 2 cycles after ``wr.done``.
+
+Teardown
+~~~~~~~~
+
+The first error of the frame is captured, and on errors of both sides in
+one cycle the read stream is taken. An abort may be requested before the
+teardown, during it, or in the cycle of the error. The teardown ends in the
+first cycle in which ``rd.idle`` and ``wr.idle`` are high and at least
+``PIPE_DRAIN`` (64) cycles have passed since the last issued slot. In the
+next cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Cause
+     - Pulses
+     - Halted
+   * - Error
+     - ``ctl.error``
+     - set
+   * - Abort
+     - ``ctl.abort_done``
+     - clear
+   * - Error and abort
+     - ``ctl.error`` and ``ctl.abort_done``
+     - clear
+
+``ctl.error_stream``, ``ctl.error_resp`` and ``ctl.error_id`` hold the
+captured error from the ``ctl.error`` pulse until the next error.
+
+An abort while idle or halted pulses ``ctl.abort_done`` in the next cycle
+and clears the halt. An abort in the cycle in which the frame completes
+lets the frame complete, and ``ctl.done`` and ``ctl.abort_done`` pulse
+together. ``ctl.aborting`` is high from the cycle after the request through
+the ``ctl.abort_done`` pulse, so no frame is taken in the cycle in which the
+host port empties the queue. ``ctl.resume`` clears the halt in the next
+cycle. Abort and resume together act as an abort.
+
+Performance counters
+~~~~~~~~~~~~~~~~~~~~
+
+The counters are cleared at the take and count while the frame runs or is
+torn down. ``PERF_CYCLES`` thus equals the cycles from ``cfg.start`` to the
+end pulse. A wait counter counts a cycle in Run in which slots remain and the
+next slot cannot issue for its reason: a pixel slot for each used stream
+without a pixel, and a slot that starts a beat for a missing credit. Both kinds can count in one cycle.
 
 DMA
 ---
 
+The DMA is the block's only AXI4 master. The read side (``sqb_hdr_dma_rd``)
+fetches the rows of E0, E1, E2 and REF into one ``sqb_hdr_stream`` buffer
+each, and the write side (``sqb_hdr_dma_wr``) packs output pixels into beats
+and writes the output rows and the statistics record. Both sides share the
+port, with one ID, so reads return in order and writes complete in order.
+
+Buffers
+~~~~~~~
+
+Each buffer is a 64-entry register file behind ``sqb_ram_2p`` with a
+two-entry read-ahead head in flops, so a beat can leave in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 15 50
+
+   * - Buffer
+     - Entries
+     - Bits
+     - Contents
+   * - Stream (one per read stream)
+     - 64
+     - 128
+     - Beats of the stream's rows in order. The unpacker hands out one
+       12-bit pixel a cycle from the head beat.
+   * - OUT
+     - 64
+     - 144
+     - Output beats with their byte strobes, then the record's 17 beats.
+
+The unpacker steps through the eight pixels of the head beat and pops the
+beat after its last pixel, or after the row's last pixel when the width is not
+a multiple of eight, so the extra pixels of a row's last beat are dropped.
+``px.valid`` is low from a stop until the next ``rd.start``. A start drops
+the beats that a stopped frame left in the buffer before the new frame's
+first beat is shown, so ``rd.start`` needs no empty buffer.
+
+The packer places pixel x in lane ``x % 8`` of the beat under assembly, with
+bits 15:12 zero, and sets the two strobes of that lane. The beat goes to the
+OUT buffer after lane 7 or after the row's last pixel, so a partial beat
+carries the strobes of its live pixels only. After the frame's last output
+beat the buffer takes the record from the statistics unit, one beat per
+handshake.
+
+Read bursts
+~~~~~~~~~~~
+
+Each stream walks its rows from its base, adding the stride once per row, and
+splits each row of ``ceil(W / 8)`` beats into bursts of at most 16 beats that
+end at a 4 KiB boundary and at the row end. The size of a stream's next burst
+is computed in the cycle after each burst, from registers.
+
+A stream may request a burst only when its buffer can hold every beat of it.
+The read side keeps a count for each stream of the beats requested and not
+yet popped by the unpacker, and requests a burst only while this count plus
+the burst's beats is at most 64. A returning beat therefore always finds room,
+and ``m_axi_rready`` stays high.
+
+Among the streams that may request, the one with the fewest beats requested
+in the frame goes first, and ties go to the lower stream number. The order is
+compared in registers, one cycle behind the counts. A burst is issued when the
+address register is free and the tag FIFO has room. The tag FIFO holds the
+stream and length of up to eight outstanding bursts and routes each R beat to
+its stream, so at most eight reads are outstanding. At 0.5 beats per output
+pixel and about 150 cycles of latency, about 75 beats are in flight, which
+eight bursts of 16 beats cover.
+
+Write bursts
+~~~~~~~~~~~~
+
+The write side walks the output rows like a read stream (16 beats, 4 KiB, row
+end) and then the record as one row of 17 beats at ``STATS_BASE``, which
+splits into bursts of 16 and 1 beats. A burst is issued only when all of its
+beats are in the OUT buffer. A beat counts towards a burst two cycles after it
+is written, once it can reach the buffer head, so ``m_axi_wvalid`` never drops
+inside a burst. W beats follow the order of the addresses through a FIFO of
+burst lengths, and up to eight bursts may wait for their responses.
+
+Credits
+~~~~~~~
+
+``wr.credit`` pulses once for each output beat sent on W, and never for a
+record beat. Frame control starts each frame with 64 credits and takes one
+for each slot that starts an output beat. A beat under assembly and the beats
+in the buffer together never exceed 64, so the buffer cannot overflow.
+
+``wr.done`` pulses once, two cycles after the response of the frame's last
+burst (the record's second burst), and only if the frame saw no error and no
+stop.
+
+Errors and teardown
+~~~~~~~~~~~~~~~~~~~
+
+The first SLVERR or DECERR of a frame on either side pulses ``rd.error`` or
+``wr.error`` once, with the stream (E0 to REF for reads, OUT or STATS for
+writes) and the response. From that cycle the side issues no new burst, as it
+does after ``rd.stop`` or ``wr.stop``.
+
+After a stop or an error the read side keeps ``m_axi_rready`` high and drops
+every returning beat, returning its reserved room to the stream. ``rd.idle``
+is high when no read is outstanding and no beat is on its way to a buffer.
+
+The write side completes the bursts whose addresses are already out, with
+their real data, drops later pixels and record beats, and then drops the beats
+left in the OUT buffer that no burst took. No credit is returned for dropped
+beats, and no record is written. ``wr.idle`` is high when every issued burst
+has its response and the OUT buffer is empty, so it can come a few cycles
+after the last response of a stopped frame.
+
+Both sides take the frame from ``cfg.frame`` in the cycle of their start
+pulse, so ``cfg.frame`` must hold the new frame in that cycle. Pixels are
+taken and output pixels accepted from the following cycle.
+
 Merge
 -----
 
+The merge unit (``sqb_hdr_merge``) turns each slot into a 20-bit linear
+value in 17 cycles. An input stage subtracts the black level of the pixel's
+colour channel, flags saturated samples and produces the sample counts for
+the statistics unit one cycle after the slot. Two merge stages of eight
+cycles each follow, built from one module (``sqb_hdr_merge_stage``). The
+first merges E0 with E1, and the second merges that result with E2, which
+reaches it with E1 and the E1 saturation flag through an eight-cycle delay.
+``cfg.frame.ratio[0]`` is taken as ``E1_RATIO`` and ``cfg.frame.ratio[1]`` as
+``E2_RATIO``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - Cycle
+     - Work in a merge stage
+     - Result width
+   * - 1
+     - ``v_s * r_s``, and the weight and ghost knots of ``v_l`` registered
+     - 28 bits
+   * - 2
+     - ``S``, rounded, and the step between the knots
+     - 20 bits
+   * - 3
+     - ``D = L - S``, and the step times the fraction
+     - 21 bits, signed
+   * - 4
+     - ``|D|``, and both curve values rounded
+     - 20 bits
+   * - 5
+     - ``ghost(v_l) * r_l``
+     - 28 bits
+   * - 6
+     - weight by the rules in order
+     - 9 bits
+   * - 7
+     - ``w * D``
+     - 31 bits, signed
+   * - 8
+     - ``M``, rounded
+     - 20 bits
+
+The rounding adds are folded into the adds that follow them. ``M`` is
+formed as ``({S, 0x80} + w * D) >>> 8``, which equals ``S + ((w * D + 128)
+>> 8)`` because the low byte of ``S << 8`` is zero. The curve interpolation
+(``sqb_hdr_interp``, shared with the tone unit) adds the step product to
+``{k[i], 0x80}`` in the same way.
+
+A stage whose exposure is not used forces ``w = 256``, which returns ``L``
+exactly, so both stages always run and the latency does not depend on the
+exposure count. Flush slots and idle cycles enter with zero samples, so
+their linear value and reference are 0. ``lin.reference`` is the REF sample
+of the slot.
+
 Tone
 ----
+
+The tone unit (``sqb_hdr_tone``) maps the linear value to 12 bits in 5
+cycles. The first stage finds the leading one, forms the 7-bit segment index
+and the 8-bit fraction, and registers them. One barrel shift of the linear
+value by the leading-one position gives both the two segment bits and the
+fraction for every segment. The next four stages are the interpolation:
+the two knots of the segment are selected from the 74 and registered, then
+the step, the step times the fraction and the rounded sum each take one
+cycle. A flush slot gives ``current = 0``. ``tone.reference`` is
+``lin.reference`` delayed with the pixel.
 
 Window
 ------
@@ -187,3 +574,32 @@ two branches covered only by those.
 
 Statistics
 ----------
+
+The statistics unit (``sqb_hdr_stats``) keeps the 64 bins in flops. An
+output pixel takes two cycles to count. The first registers its bin, and
+the second reads the bin's count. The incremented count is written at the
+end of the second cycle. When the next pixel falls in the same bin, it takes
+the incremented count from the write stage instead of the histogram, which
+still holds the old one, so runs of equal bins at one pixel per cycle are
+counted exactly. The pixel count is kept in the write stage, so it always
+equals the sum of the bins. The saturated and dark counters add the count
+interface's flags directly.
+
+``cfg.start`` clears the bins, the counters and any record in progress, so
+a record that was not taken by the next frame start is dropped. When the
+pixel at ``(W - 1, H - 1)`` has been written, the unit presents the record on
+the statistics interface. The first beat is valid 4 cycles after that
+pixel's ``out.valid``. Each beat is held in a register until ``ready`` takes
+it, and ``last`` marks beat 16.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Beat
+     - Content, from bit 0 up
+   * - 0 to 15
+     - Bins ``4k`` to ``4k + 3``, 32 bits each.
+   * - 16
+     - ``FRAME_ID`` zero-extended to 32 bits, saturated count, dark count,
+       pixel count.

@@ -47,12 +47,29 @@ WINDOW = dict(unit("window", "sqb_hdr_window_tb", extra=checkers("denoise")),
               random_init="sqb_hdr_window_tb")
 
 HDR_SUITE = [
+    # Frame control builds alone, with the package and the interfaces it uses
+    dict(unit("ctrl", "sqb_hdr_ctrl_tb"), filelists=["dv/tests/hdr/unit/ctrl/ctrl_tb.f"]),
     {
         "name": "hdr_model",
         "block": "hdr",
         "kind": "pytest",
         "tests": "dv/tests/hdr/model",
     },
+    # The host port builds alone, so its testbench needs none of the other units
+    {
+        **unit("host", "sqb_hdr_host_tb"),
+        "filelists": ["dv/tests/hdr/unit/host/host_tb.f"],
+        "random_init": "sqb_hdr_regs",
+    },
+    # The DMA bench builds from its own list, so it runs before the other units exist
+    {
+        **unit("dma", "sqb_hdr_dma_tb"),
+        "filelists": ["dv/tests/hdr/unit/dma/dma_tb.f", "rtl/macro_models.f"],
+    },
+    dict(unit("merge", "sqb_hdr_merge_tb", extra=checkers("tone")),
+         filelists=["dv/tests/hdr/unit/merge/merge_tb.f"]),
+    dict(unit("stats", "sqb_hdr_stats_tb"), filelists=["dv/tests/hdr/unit/stats/stats_tb.f"]),
     WINDOW,
     dict(WINDOW, name="hdr_window_narrow", filelists=NARROW),
+    top("frames"),
 ]

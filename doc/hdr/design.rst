@@ -542,7 +542,8 @@ its slot enters the window.
    * - 4
      - Inverse sigma, rounded. Sigma numerator ``num_sigma(c)``, unrounded.
    * - 5
-     - ``m * inv_sigma`` and ``SIGMA_K * num_sigma``.
+     - ``m * inv_sigma`` and ``SIGMA_K * num_sigma``, with K taken from a
+       register that copies the frame settings every cycle.
    * - 6
      - n saturated to 4,095. Inclusion of each tap (the centre always).
    * - 7
@@ -563,8 +564,10 @@ its slot enters the window.
    * - 14
      - Shift by 6 and clamp to 0 to 4,095. Output registered.
 
-Each stage holds at most one multiply of up to 16x16 bits or one add or
-compare of up to 32 bits. The interpolation rounding constant ``2^(F-1)``
+No path through a stage passes more than one multiply or one add or
+compare of up to 32 bits. The multiplies are at most 16x16 bits, except the
+threshold product of 8x19 bits, which has fewer partial products. The
+longest path is the 16x16 product ``m * inv_sigma``. The interpolation rounding constant ``2^(F-1)``
 and the blend constant 32 sit below the shifted knot and reference values,
 so they are joined by concatenation and cost no adder. The filtered value
 sf never exceeds 4,095, because ``count * RECIP[count]`` is at most 32,770.

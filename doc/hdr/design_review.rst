@@ -57,7 +57,10 @@ Findings
      - The line buffers store ``{cur, ref}`` (24 bits), eight pixels a word,
        and the difference is computed for the taps entering the window: four
        256x256 macros, 262 kbit.
-     - TESTS_HDR3
+     - ``unit/window/test_window.py``: ``test_widest_frame``,
+       ``test_widths``, ``test_random_sizes`` and ``test_idle_slots`` on the
+       default and 256-pixel builds. ``sqb_hdr_window_chk``: one access per
+       line buffer and cycle, fixed latency, W*H outputs per frame.
    * - HDR-4
      - Sigma knots 20 and 21 at fraction 128/256 and K = 2. The model
        compared against 40 and a float version against 41, so a tap at 41

@@ -524,18 +524,20 @@ ceil(2 * s)`` codes, where s is the largest step per linear unit of the tone
 curve (``|k[i+1] - k[i]|`` over the segment's width) among the segments that
 the inputs ``x - 2`` to ``x + 2`` fall in. The float denoise, from the model's
 ``cur`` and ``ref`` values, must match the model's ``out`` within ``2 +
-ceil(|sf - r| / 64)`` codes, which allows one step of alpha.
+ceil(|sf - r| / 64)`` codes, with sf and r the model's values, which allows
+one step of alpha.
 
 The model lists every pixel where a decision falls within its worst-case
 rounding band, and the tolerance is not required there:
 
-* ghost, in either stage: ``|256 * |D| - ghost(v_l) * r_l|`` is at most ``512
-  + r_l`` (the difference is up to two linear units from rounding S and L,
+* ghost, in either stage with ``sat_l`` clear: ``|256 * |D| - ghost(v_l) *
+  r_l|`` is at most ``512 + r_l`` (the difference is up to two linear units from rounding S and L,
   and half a code of the ghost curve times ``r_l``);
-* motion curve: the motion curve's value changes by more than 1 between ``n -
-  b`` and ``n + b``, where ``b = 1 + m / 512`` (the inverse sigma is rounded
-  by up to half a unit of 4.12, which moves n by up to ``m / 512``, and the
-  shift drops up to 1);
+* motion curve: the unrounded motion curve changes by more than 1 between
+  ``min(u - b, 4095)`` and ``min(u + b, 4095)``, where u is n before its
+  clamp to 4095 and ``b = 1 + m / 512`` (the inverse sigma is rounded by up
+  to half a unit of 4.12, which moves n by up to ``m / 512``, and the shift
+  drops up to 1);
 * saturation, sigma-filter inclusion and tone segments: none, because the
   first two compare exact values and the tone curve is continuous, with the
   slopes of its segments in the tolerance.

@@ -137,7 +137,7 @@ def tone_map(knots, x):
 
 
 def motion_near_step(knots, normalized, motion_sum):
-    """Pixels whose motion curve value moves by more than 1 within n +- (1 + m / 512)"""
+    """Pixels whose motion curve value moves by more than 1 within n +- (1 + m / 512), clamped"""
     knots = np.asarray(knots, dtype=np.int64)
     scale = 512
     top = 4095 * scale
@@ -195,7 +195,8 @@ def denoise(cur, ref, ref_enable, globals_, curves):
     centre = cur
 
     motion_sum = diffs.sum(axis=0)
-    normalized = np.minimum((motion_sum * curve_interp(curves.inv_sigma, centre)) >> 8, 4095)
+    unclamped = (motion_sum * curve_interp(curves.inv_sigma, centre)) >> 8
+    normalized = np.minimum(unclamped, 4095)
     if ref_enable:
         alpha = curve_interp(curves.motion, normalized)
     else:
@@ -210,7 +211,7 @@ def denoise(cur, ref, ref_enable, globals_, curves):
 
     out = np.clip(ref + ((alpha * (sf - ref) + 32) >> 6), 0, 4095)
     if ref_enable:
-        near = motion_near_step(curves.motion, normalized, motion_sum)
+        near = motion_near_step(curves.motion, unclamped, motion_sum)
     else:
         near = np.zeros(centre.shape, dtype=bool)
     return out, sf, alpha, count, normalized, near

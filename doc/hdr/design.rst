@@ -542,21 +542,25 @@ its slot enters the window.
    * - 4
      - Inverse sigma, rounded. Sigma numerator ``num_sigma(c)``, unrounded.
    * - 5
-     - ``m * inv_sigma`` and ``SIGMA_K * num_sigma``, with K taken from a
-       register that copies the frame settings every cycle.
+     - Partial products of ``m * inv_sigma`` with the low and the high byte
+       of inv_sigma. ``SIGMA_K * num_sigma``, with K taken from a register
+       that copies the frame settings every cycle.
    * - 6
-     - n saturated to 4,095. Inclusion of each tap (the centre always).
+     - Sum of the two partial products. Inclusion of each tap (the centre
+       always).
    * - 7
-     - Motion knots registered (``i = n >> 8``). Count, and sums of three
-       included taps.
+     - n saturated to 4,095. Count, and sums of three included taps.
    * - 8
-     - Motion knot step. Filter sum. Reciprocal of the count.
+     - Motion knots registered (``i = n >> 8``). Filter sum. Reciprocal of
+       the count.
    * - 9
-     - Alpha product and ``sum * RECIP[count]``.
+     - Motion knot step. Partial products of ``sum * RECIP[count]`` with the
+       low and the high byte of the reciprocal.
    * - 10
-     - alpha rounded, or 64 with ``REF_ENABLE`` clear. sf rounded.
+     - Alpha product. Sum of the two partial products and 16,384, shifted to
+       sf.
    * - 11
-     - ``sf - r``.
+     - alpha rounded, or 64 with ``REF_ENABLE`` clear. ``sf - r``.
    * - 12
      - ``alpha * (sf - r)``.
    * - 13
@@ -564,16 +568,23 @@ its slot enters the window.
    * - 14
      - Shift by 6 and clamp to 0 to 4,095. Output registered.
 
-No path through a stage passes more than one multiply or one add or
-compare of up to 32 bits. The multiplies are at most 16x16 bits, except the
-threshold product of 8x19 bits, which has fewer partial products. The
-longest path is the 16x16 product ``m * inv_sigma``. The interpolation rounding constant ``2^(F-1)``
-and the blend constant 32 sit below the shifted knot and reference values,
-so they are joined by concatenation and cost no adder. The filtered value
-sf never exceeds 4,095, because ``count * RECIP[count]`` is at most 32,770.
-While alpha is at most 64, the blend lies between r and sf, so the final
-clamp acts only on the data of empty pipeline slots, and you will find its
-two branches covered only by those.
+No path through a stage passes more than one multiply or one add or compare
+of up to 32 bits. The two 16x16 products, ``m * inv_sigma`` and ``sum *
+RECIP[count]``, do not fit one stage at the slow corner, so each is formed
+as two 16x8 partial products in one stage and added in the next. The
+threshold product of 8x19 bits, the interpolation products and the blend
+product take one stage each. The rounding constant of sf overlaps both
+partial products, so it enters their sum as a third operand, which costs one
+row of carry-save adders ahead of the carry chain. The motion path takes its
+extra stage in the cycle in which alpha would otherwise wait for sf, and the
+filter path rounds in the same stage as it adds, so neither split adds to
+the latency. The interpolation rounding constant ``2^(F-1)`` and the blend
+constant 32 sit below the shifted knot and reference values, so they are
+joined by concatenation and cost no adder. The filtered value sf never
+exceeds 4,095, because ``count * RECIP[count]`` is at most 32,770. While
+alpha is at most 64, the blend lies between r and sf, so the final clamp
+acts only on the data of empty pipeline slots, and you will find its two
+branches covered only by those.
 
 Statistics
 ----------

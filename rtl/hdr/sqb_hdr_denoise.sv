@@ -19,6 +19,9 @@ module sqb_hdr_denoise
   localparam int unsigned TAP_COUNT_W = $clog2(TAPS + 1);
   localparam int unsigned TAP_STAGES = 6;
 
+  // Wide products are split over the low and high byte of one factor
+  localparam int unsigned PARTIAL_SHIFT = 8;
+
   // Sigma and inverse sigma curves, 33 knots over c
   localparam int unsigned SIGMA_F = 7;
   localparam int unsigned SIGMA_INDEX_W = PIX_W - SIGMA_F;
@@ -33,6 +36,7 @@ module sqb_hdr_denoise
 
   // Motion metric and motion curve, 17 knots over n
   localparam int unsigned MOTION_PRODUCT_W = SUM_W + INV_SIGMA_W;
+  localparam int unsigned MOTION_PART_W = SUM_W + PARTIAL_SHIFT;
   localparam int unsigned LEVEL_SHIFT = 8;
   localparam int unsigned MOTION_F = 8;
   localparam int unsigned MOTION_INDEX_W = PIX_W - MOTION_F;
@@ -44,6 +48,7 @@ module sqb_hdr_denoise
   localparam int unsigned RECIP_W = 16;
   localparam int unsigned RECIP_SHIFT = 15;
   localparam int unsigned FILTER_PRODUCT_W = SUM_W + RECIP_W;
+  localparam int unsigned FILTER_PART_W = SUM_W + PARTIAL_SHIFT;
   localparam int unsigned FILTER_W = PIX_W + 1;
   localparam int unsigned BLEND_DELTA_W = FILTER_W + 1;
   localparam int unsigned BLEND_PRODUCT_W = ALPHA_W + BLEND_DELTA_W + 1;
@@ -108,37 +113,39 @@ module sqb_hdr_denoise
   logic [TAPS-1:0][PIX_W-1:0] p4_distance;
 
   logic [SIGMA_K_W-1:0] sigma_k;
-  logic [MOTION_PRODUCT_W-1:0] p5_motion_product;
+  logic [MOTION_PART_W-1:0] p5_motion_low;
+  logic [MOTION_PART_W-1:0] p5_motion_high;
   logic [THRESHOLD_W-1:0] p5_threshold;
   logic [TAPS-1:0][PIX_W-1:0] p5_distance;
 
-  logic [PIX_W-1:0] p6_level;
+  logic [MOTION_PRODUCT_W-1:0] p6_motion_product;
   logic [TAPS-1:0] p6_include;
 
-  logic [MOTION_INDEX_W-1:0] motion_index;
-  logic [ALPHA_W-1:0] p7_motion_low;
-  logic [ALPHA_W-1:0] p7_motion_high;
-  logic [MOTION_F-1:0] p7_motion_fraction;
+  logic [PIX_W-1:0] p7_level;
   logic [TAP_COUNT_W-1:0] p7_count;
   logic [GROUPS-1:0][PART_W-1:0] p7_filter_part;
   logic [TAP_COUNT_W-1:0] include_count;
   logic [GROUPS-1:0][PART_W-1:0] filter_part;
 
-  logic signed [MOTION_STEP_W-1:0] p8_motion_step;
+  logic [MOTION_INDEX_W-1:0] motion_index;
   logic [ALPHA_W-1:0] p8_motion_low;
+  logic [ALPHA_W-1:0] p8_motion_high;
   logic [MOTION_F-1:0] p8_motion_fraction;
   logic [SUM_W-1:0] p8_filter_sum;
   recip_t p8_recip;
 
-  logic signed [ALPHA_PRODUCT_W-1:0] p9_alpha_product;
+  logic signed [MOTION_STEP_W-1:0] p9_motion_step;
   logic [ALPHA_W-1:0] p9_motion_low;
-  logic [FILTER_PRODUCT_W-1:0] p9_filter_product;
+  logic [MOTION_F-1:0] p9_motion_fraction;
+  logic [FILTER_PART_W-1:0] p9_filter_low;
+  logic [FILTER_PART_W-1:0] p9_filter_high;
 
-  logic signed [ALPHA_NUM_W-1:0] alpha_num;
+  logic signed [ALPHA_PRODUCT_W-1:0] p10_alpha_product;
+  logic [ALPHA_W-1:0] p10_motion_low;
   logic [FILTER_PRODUCT_W-1:0] filter_rounded;
-  logic [ALPHA_W-1:0] p10_alpha;
   logic [FILTER_W-1:0] p10_filtered;
 
+  logic signed [ALPHA_NUM_W-1:0] alpha_num;
   logic signed [BLEND_DELTA_W-1:0] p11_blend_delta;
   logic [ALPHA_W-1:0] p11_alpha;
 
@@ -235,29 +242,24 @@ module sqb_hdr_denoise
     sigma_k <= cfg.frame.globals.sigma_k;
   end
 
-  // Stage 5: motion metric and sigma threshold products
+  // Stage 5: partial products of the motion metric, sigma threshold product
   always_ff @(posedge clk) begin
-    p5_motion_product <= p4_motion * p4_inv_sigma;
+    p5_motion_low <= p4_motion * p4_inv_sigma[PARTIAL_SHIFT-1:0];
+    p5_motion_high <= p4_motion * p4_inv_sigma[INV_SIGMA_W-1:PARTIAL_SHIFT];
     p5_threshold <= sigma_k * p4_sigma_num;
     p5_distance <= p4_distance;
   end
 
-  // Stage 6: saturate n and compare every tap with the threshold
+  // Stage 6: sum the motion partial products, compare every tap with the threshold
   always_ff @(posedge clk) begin
-    if (|p5_motion_product[MOTION_PRODUCT_W-1:LEVEL_SHIFT+PIX_W]) begin
-      p6_level <= PIX_W'(PIX_MAX);
-    end else begin
-      p6_level <= p5_motion_product[LEVEL_SHIFT+:PIX_W];
-    end
+    p6_motion_product <= MOTION_PRODUCT_W'(p5_motion_low) + {p5_motion_high, PARTIAL_SHIFT'(0)};
     for (int j = 0; j < TAPS; j++) begin
       p6_include[j] <= j == CENTRE_TAP ||
           {p5_distance[j], DISTANCE_SHIFT'(0)} <= THRESHOLD_W'(p5_threshold);
     end
   end
 
-  // Stage 7: look up motion knots, count and sum the included taps
-  assign motion_index = p6_level[PIX_W-1:MOTION_F];
-
+  // Stage 7: saturate n, count and sum the included taps
   always_comb begin
     include_count = '0;
     for (int j = 0; j < TAPS; j++) begin
@@ -274,49 +276,60 @@ module sqb_hdr_denoise
   end
 
   always_ff @(posedge clk) begin
-    p7_motion_low <= curve.motion[motion_index];
-    p7_motion_high <= curve.motion[(MOTION_INDEX_W+1)'(motion_index)+1];
-    p7_motion_fraction <= p6_level[MOTION_F-1:0];
+    if (|p6_motion_product[MOTION_PRODUCT_W-1:LEVEL_SHIFT+PIX_W]) begin
+      p7_level <= PIX_W'(PIX_MAX);
+    end else begin
+      p7_level <= p6_motion_product[LEVEL_SHIFT+:PIX_W];
+    end
     p7_count <= include_count;
     p7_filter_part <= filter_part;
   end
 
-  // Stage 8: motion knot step, filter sum and its reciprocal
+  // Stage 8: look up motion knots, filter sum and its reciprocal
+  assign motion_index = p7_level[PIX_W-1:MOTION_F];
+
   always_ff @(posedge clk) begin
-    p8_motion_step <= $signed({1'b0, p7_motion_high}) - $signed({1'b0, p7_motion_low});
-    p8_motion_low <= p7_motion_low;
-    p8_motion_fraction <= p7_motion_fraction;
+    p8_motion_low <= curve.motion[motion_index];
+    p8_motion_high <= curve.motion[(MOTION_INDEX_W+1)'(motion_index)+1];
+    p8_motion_fraction <= p7_level[MOTION_F-1:0];
     p8_filter_sum <= SUM_W'(p7_filter_part[0]) + SUM_W'(p7_filter_part[1]) +
         SUM_W'(p7_filter_part[2]);
     p8_recip <= RECIP[p7_count];
   end
 
-  // Stage 9: alpha interpolation and average products
+  // Stage 9: motion knot step, partial products of the average
   always_ff @(posedge clk) begin
-    p9_alpha_product <= p8_motion_step * $signed({1'b0, p8_motion_fraction});
+    p9_motion_step <= $signed({1'b0, p8_motion_high}) - $signed({1'b0, p8_motion_low});
     p9_motion_low <= p8_motion_low;
-    p9_filter_product <= p8_filter_sum * p8_recip;
+    p9_motion_fraction <= p8_motion_fraction;
+    p9_filter_low <= p8_filter_sum * p8_recip[PARTIAL_SHIFT-1:0];
+    p9_filter_high <= p8_filter_sum * p8_recip[RECIP_W-1:PARTIAL_SHIFT];
   end
 
-  // Stage 10: round alpha and the filtered value
-  assign alpha_num = $signed(
-      {2'b0, p9_motion_low, MOTION_F'(1 << (MOTION_F - 1))}
-  ) + p9_alpha_product;
-  assign filter_rounded = p9_filter_product + FILTER_PRODUCT_W'(1 << (RECIP_SHIFT - 1));
+  // Stage 10: alpha interpolation product, filtered value rounded
+  // The rounding constant overlaps both partial products, so it enters their sum as a third
+  // operand. It costs one row of carry-save adders ahead of the carry chain.
+  assign filter_rounded = FILTER_PRODUCT_W'(p9_filter_low) + {p9_filter_high, PARTIAL_SHIFT'(0)} +
+      FILTER_PRODUCT_W'(1 << (RECIP_SHIFT - 1));
 
   always_ff @(posedge clk) begin
-    if (cfg.frame.ref_enable) begin
-      p10_alpha <= alpha_num[MOTION_F+:ALPHA_W];
-    end else begin
-      p10_alpha <= ALPHA_W'(ALPHA_ONE);
-    end
+    p10_alpha_product <= p9_motion_step * $signed({1'b0, p9_motion_fraction});
+    p10_motion_low <= p9_motion_low;
     p10_filtered <= filter_rounded[RECIP_SHIFT+:FILTER_W];
   end
 
-  // Stage 11: distance from the reference
+  // Stage 11: alpha rounded, distance from the reference
+  assign alpha_num = $signed(
+      {2'b0, p10_motion_low, MOTION_F'(1 << (MOTION_F - 1))}
+  ) + p10_alpha_product;
+
   always_ff @(posedge clk) begin
+    if (cfg.frame.ref_enable) begin
+      p11_alpha <= alpha_num[MOTION_F+:ALPHA_W];
+    end else begin
+      p11_alpha <= ALPHA_W'(ALPHA_ONE);
+    end
     p11_blend_delta <= $signed({1'b0, p10_filtered}) - $signed(BLEND_DELTA_W'(reference_pipe[9]));
-    p11_alpha <= p10_alpha;
   end
 
   // Stage 12: blend product

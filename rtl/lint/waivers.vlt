@@ -42,7 +42,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/hdr/sqb_hdr_window.sv" -match "*LATENCY*"
 // Rounding shifts drop the low bits of a sum, and the high bits are zero by range
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_denoise.sv" -match "*inv_num*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_denoise.sv" -match "*sigma_num*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_denoise.sv" -match "*p5_motion_product*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_denoise.sv" -match "*p6_motion_product*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_denoise.sv" -match "*alpha_num*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_denoise.sv" -match "*filter_rounded*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_denoise.sv" -match "*p13_blend_sum*"

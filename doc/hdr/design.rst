@@ -538,9 +538,12 @@ its slot enters the window.
    * - 2
      - Knot steps. Motion metric m. Tap distances ``|t_j - c|``.
    * - 3
-     - Interpolation products (step times the 7-bit fraction).
+     - Interpolation products (step times the 7-bit fraction). The inverse
+       sigma step takes two, with the low 4 and the high 3 bits of the
+       fraction.
    * - 4
-     - Inverse sigma, rounded. Sigma numerator ``num_sigma(c)``, unrounded.
+     - Inverse sigma, rounded, from its knot and both partial products.
+       Sigma numerator ``num_sigma(c)``, unrounded.
    * - 5
      - Partial products of ``m * inv_sigma`` with the low and the high byte
        of inv_sigma. ``SIGMA_K * num_sigma``, with K taken from a register
@@ -571,20 +574,25 @@ its slot enters the window.
 No path through a stage passes more than one multiply or one add or compare
 of up to 32 bits. The two 16x16 products, ``m * inv_sigma`` and ``sum *
 RECIP[count]``, do not fit one stage at the slow corner, so each is formed
-as two 16x8 partial products in one stage and added in the next. The
-threshold product of 8x19 bits, the interpolation products and the blend
-product take one stage each. The rounding constant of sf overlaps both
-partial products, so it enters their sum as a third operand, which costs one
-row of carry-save adders ahead of the carry chain. The motion path takes its
-extra stage in the cycle in which alpha would otherwise wait for sf, and the
-filter path rounds in the same stage as it adds, so neither split adds to
-the latency. The interpolation rounding constant ``2^(F-1)`` and the blend
-constant 32 sit below the shifted knot and reference values, so they are
-joined by concatenation and cost no adder. The filtered value sf never
-exceeds 4,095, because ``count * RECIP[count]`` is at most 32,770. While
-alpha is at most 64, the blend lies between r and sf, so the final clamp
-acts only on the data of empty pipeline slots, and you will find its two
-branches covered only by those.
+as two 16x8 partial products in one stage and added in the next. The 17x8
+signed interpolation product of inverse sigma leaves too little margin in
+one stage, so it is also split, over the fraction, and its two partial
+products are added to the knot in stage 4. The threshold product of 8x19
+bits, the sigma interpolation product and the blend product take one stage
+each. The rounding constant of sf overlaps both partial products, so it
+enters their sum as a third operand. That sum, and the inverse sigma sum of
+three, cost one row of carry-save adders ahead of the carry chain. The
+motion path takes its extra stage in the cycle in which alpha would
+otherwise wait for sf, and the filter path rounds in the same stage as it
+adds, so neither split adds to the latency.
+
+The interpolation rounding constant ``2^(F-1)`` and the blend constant 32
+sit below the shifted knot and reference values, so they are joined by
+concatenation and cost no adder. The filtered value sf never exceeds 4,095,
+because ``count * RECIP[count]`` is at most 32,770. While alpha is at most
+64, the blend lies between r and sf, so the final clamp acts only on the
+data of empty pipeline slots, and you will find its two branches covered
+only by those.
 
 Statistics
 ----------

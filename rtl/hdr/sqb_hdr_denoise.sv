@@ -27,6 +27,9 @@ module sqb_hdr_denoise
   localparam int unsigned SIGMA_INDEX_W = PIX_W - SIGMA_F;
   localparam int unsigned INV_STEP_W = INV_SIGMA_W + 1;
   localparam int unsigned INV_PRODUCT_W = INV_STEP_W + SIGMA_F;
+  localparam int unsigned FINE_F = 4;
+  localparam int unsigned INV_FINE_W = INV_STEP_W + FINE_F;
+  localparam int unsigned INV_COARSE_W = INV_STEP_W + SIGMA_F - FINE_F;
   localparam int unsigned INV_NUM_W = INV_PRODUCT_W + 1;
   localparam int unsigned SIGMA_STEP_W = SIGMA_W + 1;
   localparam int unsigned SIGMA_PRODUCT_W = SIGMA_STEP_W + SIGMA_F;
@@ -98,7 +101,8 @@ module sqb_hdr_denoise
   logic [SUM_W-1:0] p2_motion;
   logic [TAPS-1:0][PIX_W-1:0] p2_distance;
 
-  logic signed [INV_PRODUCT_W-1:0] p3_inv_product;
+  logic signed [INV_FINE_W-1:0] p3_inv_fine_product;
+  logic signed [INV_COARSE_W-1:0] p3_inv_coarse_product;
   logic [INV_SIGMA_W-1:0] p3_inv_low;
   logic signed [SIGMA_PRODUCT_W-1:0] p3_sigma_product;
   logic [SIGMA_W-1:0] p3_sigma_low;
@@ -217,7 +221,8 @@ module sqb_hdr_denoise
 
   // Stage 3: interpolation products
   always_ff @(posedge clk) begin
-    p3_inv_product <= p2_inv_step * $signed({1'b0, p2_fraction});
+    p3_inv_fine_product <= p2_inv_step * $signed({1'b0, p2_fraction[FINE_F-1:0]});
+    p3_inv_coarse_product <= p2_inv_step * $signed({1'b0, p2_fraction[SIGMA_F-1:FINE_F]});
     p3_inv_low <= p2_inv_low;
     p3_sigma_product <= p2_sigma_step * $signed({1'b0, p2_fraction});
     p3_sigma_low <= p2_sigma_low;
@@ -226,7 +231,9 @@ module sqb_hdr_denoise
   end
 
   // Stage 4: inverse sigma, rounded, and the unrounded sigma numerator
-  assign inv_num   = $signed({2'b0, p3_inv_low, SIGMA_F'(1 << (SIGMA_F - 1))}) + p3_inv_product;
+  assign inv_num = $signed(
+      {2'b0, p3_inv_low, SIGMA_F'(1 << (SIGMA_F - 1))}
+  ) + INV_NUM_W'(p3_inv_fine_product) + (INV_NUM_W'(p3_inv_coarse_product) <<< FINE_F);
   assign sigma_num = $signed({2'b0, p3_sigma_low, SIGMA_F'(0)}) + p3_sigma_product;
 
   always_ff @(posedge clk) begin

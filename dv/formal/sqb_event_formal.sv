@@ -44,6 +44,7 @@ module sqb_event_formal
   logic evt_space;
   logic [11:0] evq_prod;
   logic stopped;
+  logic drained;
   logic overflow;
   logic [15:0] frame_count;
   logic int_frame;
@@ -77,6 +78,7 @@ module sqb_event_formal
       .restart           (restart),
       .evq_prod          (evq_prod),
       .stopped           (stopped),
+      .drained           (drained),
       .overflow          (overflow),
       .frame_count       (frame_count),
       .int_frame         (int_frame),

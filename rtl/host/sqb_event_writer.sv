@@ -19,6 +19,7 @@ module sqb_event_writer
     // Status
     output logic [11:0] evq_prod,
     output logic stopped,
+    output logic drained,
     output logic overflow,
     output logic [15:0] frame_count,
     output logic int_frame,
@@ -239,6 +240,7 @@ module sqb_event_writer
 
   assign fault_index = head_data[EVT_INDEX_LSB+:8];
   assign stopped = (state == WR_STOPPED);
+  assign drained = (state == WR_IDLE) && !head_valid;
 
   // Build the slot write
   always_comb begin

@@ -75,6 +75,7 @@ module sqb_host
   logic [31:0] coal_timeout;
   logic evq_stopped;
   logic evq_overflow;
+  logic evq_drained;
   logic int_frame;
   logic int_error;
   logic int_overflow;
@@ -186,11 +187,13 @@ module sqb_host
       .frame_thresh_write(frame_thresh_write),
       .coal_timeout      (coal_timeout),
       .busy              (ctrl.busy),
+      .job_start         (job.job_valid && job.job_ready),
       .halted            (ctrl.halted),
       .frame_open        (ctrl.frame_open),
       .soft_reset_pending(ctrl.quiesce),
       .evq_stopped       (evq_stopped),
       .evq_overflow      (evq_overflow),
+      .evq_drained       (evq_drained),
       .job_cons          (job_cons),
       .job_fetch         (job_fetch),
       .evq_prod          (evq_prod),
@@ -314,6 +317,7 @@ module sqb_host
       .restart           (evq_restart),
       .evq_prod          (evq_prod),
       .stopped           (evq_stopped),
+      .drained           (evq_drained),
       .overflow          (evq_overflow),
       .frame_count       (frame_count),
       .int_frame         (int_frame),

@@ -46,11 +46,13 @@ module sqb_host_regs
 
     // Status
     input logic busy,
+    input logic job_start,
     input logic halted,
     input logic frame_open,
     input logic soft_reset_pending,
     input logic evq_stopped,
     input logic evq_overflow,
+    input logic evq_drained,
     input logic [7:0] job_cons,
     input logic [7:0] job_fetch,
     input logic [11:0] evq_prod,
@@ -98,6 +100,8 @@ module sqb_host_regs
   localparam int unsigned DBG_TIMEOUT = 8;
   localparam int unsigned DBG_LINE_W = 12;
   localparam int unsigned ERROR_SET_BIT = 31;
+  localparam int unsigned SIZE_MIN = 2;
+  localparam logic [15:0] RETRY_RESET = 16'd64;
 
   typedef enum logic [2:0] {
     ENG_IDLE,
@@ -134,6 +138,15 @@ module sqb_host_regs
   logic [AXIL_DW-1:0] reg_rdata;
   logic reg_mapped;
   logic reg_write;
+  logic reg_refused;
+  logic busy_q;
+  logic ring_quiet_q;
+  logic evq_quiet_q;
+  logic evq_stopped_q;
+  logic [8:0] new_job_size;
+  logic [12:0] new_evq_size;
+  logic job_size_ok;
+  logic evq_size_ok;
   logic [INT_BITS-1:0] int_status;
   logic [INT_BITS-1:0] int_enable;
   logic [INT_BITS-1:0] int_set;
@@ -232,7 +245,45 @@ module sqb_host_regs
     endcase
   end
 
-  assign reg_write = pick_write && !is_opc && !is_thr && !is_layer && !is_dbg_data && reg_mapped;
+  // Sample the state that the write guards compare against
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+      ring_quiet_q <= 1'b0;
+      evq_quiet_q <= 1'b0;
+      evq_stopped_q <= 1'b0;
+    end else begin
+      busy_q <= busy || job_start;
+      ring_quiet_q <= !enable && !busy && (job_fetch == job_prod) && (job_cons == job_prod);
+      evq_quiet_q <= !enable && !busy && evq_drained;
+      evq_stopped_q <= evq_stopped;
+    end
+  end
+
+  // Refuse writes that would leave the ring, the queue or a running job inconsistent
+  assign new_job_size = w_data[8:0];
+  assign new_evq_size = w_data[12:0];
+  assign job_size_ok = (new_job_size >= 9'(SIZE_MIN)) && (new_job_size <= 9'(JOB_RING_MAX)) &&
+      (new_job_size > {1'b0, job_prod});
+  assign evq_size_ok = (new_evq_size >= 13'(SIZE_MIN)) && (new_evq_size <= 13'(EVQ_MAX)) &&
+      (evq_stopped_q || (new_evq_size > {1'b0, evq_prod}));
+
+  always_comb begin
+    reg_refused = 1'b0;
+    case (word_addr)
+      REG_JOB_BASE: reg_refused = !ring_quiet_q;
+      REG_JOB_SIZE: reg_refused = !ring_quiet_q || !job_size_ok;
+      REG_JOB_PROD: reg_refused = ({1'b0, w_data[7:0]} >= job_size);
+      REG_EVQ_BASE: reg_refused = !evq_stopped_q && !evq_quiet_q;
+      REG_EVQ_SIZE: reg_refused = (!evq_stopped_q && !evq_quiet_q) || !evq_size_ok;
+      REG_RETRY: reg_refused = (w_data[15:0] == '0);
+      REG_WT_BASE, REG_CAND_THRESH: reg_refused = busy_q;
+      default: ;
+    endcase
+  end
+
+  assign reg_write = pick_write && !is_opc && !is_thr && !is_layer && !is_dbg_data && reg_mapped &&
+      !reg_refused;
 
   // Run one access at a time
   always_ff @(posedge clk) begin
@@ -293,7 +344,7 @@ module sqb_host_regs
                 end else begin
                   s_axil_bresp <= RESP_SLVERR;
                 end
-              end else if (!is_layer && !reg_mapped) begin
+              end else if ((!is_layer && !reg_mapped) || reg_refused) begin
                 s_axil_bresp <= RESP_SLVERR;
               end
             end
@@ -404,7 +455,7 @@ module sqb_host_regs
       evq_size <= '0;
       frame_thresh <= '0;
       coal_timeout <= '0;
-      retry_cycles <= '0;
+      retry_cycles <= RETRY_RESET;
       wt_base <= '0;
       cand_thresh <= '0;
     end else begin

@@ -73,7 +73,8 @@ Changing settings
 ~~~~~~~~~~~~~~~~~
 
 You can write most registers at any time. The table lists those whose value
-is in use while the block works, and when a new value takes effect.
+is in use while the block works, and when a new value takes effect. A write
+that breaks the rule of its register is refused (see `Refused writes`_).
 
 .. list-table::
    :header-rows: 1
@@ -82,23 +83,29 @@ is in use while the block works, and when a new value takes effect.
    * - Register
      - Rule
    * - ``WT_BASE``, ``CAND_THRESH``
-     - Write them only while ``STATUS.BUSY`` is clear. A running job can use
-       the old value, the new one or both.
+     - Only while ``STATUS.BUSY`` is clear. A job uses the ``WT_BASE`` of the
+       cycle in which it is accepted and reads ``CAND_THRESH`` as it emits
+       candidates, so a running job sees one value of each. Because a job can
+       start at any time while ENABLE is set, clear ENABLE and wait for BUSY
+       to clear before you change them.
    * - ``JOB_BASE``, ``JOB_SIZE``
-     - See `Job ring`_.
+     - Only while the block is disabled and idle with an empty ring (see
+       `Job ring`_).
    * - ``JOB_PROD``
-     - Any time. Write only slot indices below ``JOB_SIZE``.
+     - Any time, with a slot index below ``JOB_SIZE``.
    * - ``EVQ_BASE``, ``EVQ_SIZE``
-     - Write them while ``STATUS.EVQ_STOPPED`` is set, before
-       ``CTRL.EVQ_RESTART``, or while ENABLE and BUSY are clear and every
-       event of the posted jobs is in the queue. The write does not change
-       ``EVQ_PROD``, so keep ``EVQ_SIZE`` above it.
+     - While ``STATUS.EVQ_STOPPED`` is set, before ``CTRL.EVQ_RESTART``, or
+       while ENABLE and BUSY are clear and every event of the jobs that ran
+       is in the queue. The write does not change ``EVQ_PROD``, so outside a
+       stop the new size must be above it. The restart after a stop sets
+       ``EVQ_PROD`` to 0, so a stopped queue takes any size from 2.
    * - ``FRAME_THRESH``, ``COAL_TIMEOUT``
      - Any time. To change the timeout, write ``COAL_TIMEOUT`` first and then
        ``FRAME_THRESH``, which reloads the count and stops the timer, so the
        new timeout applies from the next event.
    * - ``RETRY``
-     - Any time. A wait that is in progress can use either value.
+     - Any time, with a value from 1. A wait that is in progress can use
+       either value.
    * - ``INT_ENABLE``
      - Any time. ``irq`` follows the new mask, and ``INT_STATUS`` bits are
        set whatever ``INT_ENABLE`` holds.
@@ -339,8 +346,9 @@ for the write response before you read a location that depends on it.
 Use word-aligned addresses, because the outcome of other addresses is not
 specified. Accesses to addresses that the map does not list complete with
 SLVERR. Writes to read-only registers are ignored and complete with OKAY. A
-table window access can take longer than a register access, because the core
-has priority on the tables.
+write that breaks the rule of its register (see `Refused writes`_) completes
+with SLVERR and leaves the register unchanged. A table window access can take
+longer than a register access, because the core has priority on the tables.
 
 Register map
 ~~~~~~~~~~~~
@@ -393,12 +401,12 @@ writes. Reset values are for the default build.
      - ``JOB_SIZE``
      - RW
      - 0
-     - [8:0] ring slots, 1 to 256.
+     - [8:0] ring slots, 2 to 256.
    * - 0x01C
      - ``JOB_PROD``
      - RW
      - 0
-     - [7:0] producer index, written by you.
+     - [7:0] producer index, written by you, below ``JOB_SIZE``.
    * - 0x020
      - ``JOB_CONS``
      - RO
@@ -418,7 +426,7 @@ writes. Reset values are for the default build.
      - ``EVQ_SIZE``
      - RW
      - 0
-     - [12:0] queue slots, 1 to 4,096.
+     - [12:0] queue slots, 2 to 4,096.
    * - 0x030
      - ``EVQ_PROD``
      - RO
@@ -442,8 +450,9 @@ writes. Reset values are for the default build.
    * - 0x040
      - ``RETRY``
      - RW
-     - 0
-     - [15:0] cycles between reads of a slot that was found valid.
+     - 64
+     - [15:0] cycles between reads of a slot that was found valid, 1 to
+       65,535.
    * - 0x044
      - ``WT_BASE``
      - RW
@@ -566,6 +575,46 @@ In ``LAST_ERROR`` the client is 1 (event slot read) or 4 (event write), and
 the job index is that of the event at the head of the event writer. Only
 errors on the event path write this register, because a job's own errors are
 reported in its event.
+
+Refused writes
+~~~~~~~~~~~~~~
+
+The block checks every write to the registers below against the rule of the
+register. A write that breaks the rule completes with SLVERR, and the
+register keeps its value, so no value that you program by mistake can hang
+the block, start a job from a stale ring slot or send an event outside the
+queue. The value checked is that of the field, so a ``JOB_SIZE`` write of
+0x10003 is a write of 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Register
+     - The write is refused when
+   * - ``JOB_BASE``
+     - ENABLE or ``STATUS.BUSY`` is set, or ``JOB_FETCH`` or ``JOB_CONS``
+       differs from ``JOB_PROD``.
+   * - ``JOB_SIZE``
+     - The ``JOB_BASE`` condition holds, or the value is below 2, above 256
+       or not above ``JOB_PROD``.
+   * - ``JOB_PROD``
+     - The value is not below ``JOB_SIZE``. Every write is refused while
+       ``JOB_SIZE`` holds its reset value of 0.
+   * - ``EVQ_BASE``
+     - ``STATUS.EVQ_STOPPED`` is clear, and ENABLE or BUSY is set or an event
+       that a job has handed over is not yet written.
+   * - ``EVQ_SIZE``
+     - The ``EVQ_BASE`` condition holds, the value is below 2 or above 4,096,
+       or ``STATUS.EVQ_STOPPED`` is clear and the value is not above
+       ``EVQ_PROD``.
+   * - ``RETRY``
+     - The value is 0.
+   * - ``WT_BASE``, ``CAND_THRESH``
+     - ``STATUS.BUSY`` is set.
+
+A ring cannot be made smaller than its indices, because they keep their
+values. To shrink it, use a soft reset first, which sets them to 0.
 
 Opcode and threshold tables
 ---------------------------
@@ -833,8 +882,10 @@ outstanding.
   ``JOB_CONS`` advances by one at that handover. You can reuse the slot once
   ``JOB_CONS`` has passed it.
 * ``JOB_BASE`` and ``JOB_SIZE`` may be changed only while the block is
-  disabled and idle with an empty ring. Reset and soft reset set the three
-  indices to 0.
+  disabled and idle with an empty ring, which means that ENABLE and BUSY are
+  clear and ``JOB_FETCH`` and ``JOB_CONS`` equal ``JOB_PROD``. A new size
+  must be above ``JOB_PROD``. Reset and soft reset set the three indices
+  to 0.
 
 A descriptor read that fails (SLVERR or DECERR) is held until that job would
 start. It then ends the job with a job-error event and halts the block. A
@@ -1187,6 +1238,8 @@ Errors
      - Later records are dropped, the truncation flag is set.
    * - Register access to an unmapped address
      - SLVERR.
+   * - Register write that breaks the rule of its register
+     - SLVERR, and the register keeps its value (see `Refused writes`_).
    * - Debug window access while busy or past ``SPAD_DEPTH``
      - SLVERR.
 
@@ -1294,6 +1347,25 @@ Concurrent requests
    * - ``JOB_PROD`` write and a fetch decision in the same cycle
      - The fetch uses the old value. The new descriptor is fetched in a
        later cycle, so no posted descriptor is missed.
+   * - ``JOB_PROD`` write in the cycle in which a job is accepted or hands
+       over its event
+     - The check reads only ``JOB_SIZE``, which only your writes change, so
+       the outcome does not depend on the job.
+   * - ``WT_BASE`` or ``CAND_THRESH`` write as a job is accepted or as BUSY
+       changes
+     - The write is checked against BUSY and job acceptance one cycle before
+       it takes effect. A write in the cycle in which a job is accepted is
+       stored, and that job uses the old ``WT_BASE`` and the new
+       ``CAND_THRESH``. A write in the next cycle, or in the cycle in which
+       BUSY clears, is refused. The order is free, so clear ENABLE and wait
+       for BUSY to clear before you write them.
+   * - ``JOB_BASE``, ``JOB_SIZE``, ``EVQ_BASE`` or ``EVQ_SIZE`` write as the
+       state that its rule reads changes
+     - The write is checked against the state one cycle before it takes
+       effect. A write in the cycle in which the state comes to meet the rule
+       (BUSY clears, the event writer stops or writes its last waiting event)
+       is refused. Once the rule is met, only your own register writes can
+       break it, so a write is never stored while its rule is broken.
    * - Debug window access while a job runs
      - SLVERR. An access in the cycle in which a job is accepted either
        completes normally or gets SLVERR, and the order is free.

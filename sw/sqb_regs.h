@@ -75,15 +75,26 @@
 #define SQB_JOB_BASE_MASK      0xFFFFFFE0u
 #define SQB_JOB_SIZE_MASK      0x1FFu
 #define SQB_JOB_INDEX_MASK     0xFFu
+#define SQB_JOB_SIZE_MIN       2u
 #define SQB_JOB_SIZE_MAX       256u
 #define SQB_EVQ_BASE_MASK      0xFFFFFFF0u
 #define SQB_EVQ_SIZE_MASK      0x1FFFu
 #define SQB_EVQ_PROD_MASK      0xFFFu
+#define SQB_EVQ_SIZE_MIN       2u
 #define SQB_EVQ_SIZE_MAX       4096u
 #define SQB_FRAME_THRESH_MASK  0xFFFFu
 #define SQB_FRAME_COUNT_MASK   0xFFFFu
 #define SQB_RETRY_MASK         0xFFFFu
+#define SQB_RETRY_MIN          1u
+#define SQB_RETRY_RESET        64u
 #define SQB_CAND_THRESH_MASK   0xFFFFu
+
+/*
+ * The block refuses a write to JOB_BASE, JOB_SIZE, JOB_PROD, EVQ_BASE, EVQ_SIZE,
+ * RETRY, WT_BASE or CAND_THRESH that breaks its rule in the interface specification
+ * (Register map, Changing settings). The write completes with SQB_RESP_SLVERR and the
+ * register keeps its value.
+ */
 
 /* LAST_ERROR */
 #define SQB_LAST_ERROR_INDEX_SHIFT  0

@@ -53,6 +53,14 @@ SUITE = [
         "random_init": "sqb_top",
     },
     {
+        "name": "top_guards",
+        "tests": "dv/tests/top/test_guards.py",
+        "top": "sqb_top",
+        "filelists": DEFAULT,
+        "sources": CHECKERS,
+        "random_init": "sqb_top",
+    },
+    {
         "name": "top_compute",
         "tests": "dv/tests/top/test_compute.py",
         "top": "sqb_top",

@@ -43,6 +43,12 @@ class Registers:
         if resp != Resp.OKAY:
             raise AxilError("write", address, resp)
 
+    async def write_refused(self, name, value):
+        """Write a value that the block must refuse, and return what the register holds after."""
+        resp = await self.write_raw(regs.REGISTERS[name], value)
+        assert resp == Resp.SLVERR, f"write of 0x{value:08x} to {name} answered {Resp(resp).name}"
+        return await self.read(name)
+
     # Named registers
 
     async def read(self, name):

@@ -821,7 +821,8 @@ async def soft_reset_with_reads_outstanding(dut):
                      "JOB_PROD", "JOB_CONS", "JOB_FETCH", "EVQ_BASE", "EVQ_SIZE", "EVQ_PROD",
                      "FRAME_THRESH", "FRAME_COUNT", "COAL_TIMEOUT", "RETRY", "WT_BASE",
                      "CAND_THRESH", "LAST_ERROR", "DBG_ADDR"):
-        assert await fw.read(register) == 0, f"{register} is not 0 after the soft reset"
+        want = hw.RETRY_RESET if register == "RETRY" else 0
+        assert await fw.read(register) == want, f"{register} is not {want} after the soft reset"
     assert await fw.read("ID") == hw.ID_VALUE
     assert int(dut.irq.value) == 0
     assert await fw.read_entry(3) == packer.pack_entry(session.network.layers[3])

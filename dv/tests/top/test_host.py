@@ -18,7 +18,7 @@ from sqbtb.builds import expected_build  # noqa: E402
 RESET_VALUES = {
     "CTRL": 0, "STATUS": 0, "INT_STATUS": 0, "INT_ENABLE": 0, "JOB_BASE": 0, "JOB_SIZE": 0,
     "JOB_PROD": 0, "JOB_CONS": 0, "JOB_FETCH": 0, "EVQ_BASE": 0, "EVQ_SIZE": 0, "EVQ_PROD": 0,
-    "FRAME_THRESH": 0, "FRAME_COUNT": 0, "COAL_TIMEOUT": 0, "RETRY": 0, "WT_BASE": 0,
+    "FRAME_THRESH": 0, "FRAME_COUNT": 0, "COAL_TIMEOUT": 0, "RETRY": 64, "WT_BASE": 0,
     "CAND_THRESH": 0, "LAST_ERROR": 0, "DBG_ADDR": 0, "PERF_TOTAL": 0, "PERF_ISSUE": 0,
     "PERF_STALL_WEIGHT": 0, "PERF_STALL_INPUT": 0, "PERF_STALL_CREDIT": 0, "PERF_STALL_BANK": 0,
     "PERF_MAX_GAP": 0, "PERF_LAYERS": 0,
@@ -29,6 +29,14 @@ WRITABLE = {
     "INT_ENABLE": 0xF, "JOB_BASE": 0xFFFFFFE0, "JOB_SIZE": 0x1FF, "JOB_PROD": 0xFF,
     "EVQ_BASE": 0xFFFFFFF0, "EVQ_SIZE": 0x1FFF, "FRAME_THRESH": 0xFFFF, "COAL_TIMEOUT": 0xFFFFFFFF,
     "RETRY": 0xFFFF, "WT_BASE": 0xFFFFFFFF, "CAND_THRESH": 0xFFFF, "DBG_ADDR": 0xFFFF,
+}
+
+# Patterns that the write guards accept, in an order that keeps JOB_PROD below JOB_SIZE
+GUARDED_PATTERNS = {
+    "JOB_SIZE": (0xFFFFFF00, 0xA5A5A402, 0x00000100),
+    "JOB_PROD": (0xFFFFFFFF, 0xA5A5A5A5, 0),
+    "EVQ_SIZE": (0xFFFFF000, 0xA5A5A002, 0x00001000),
+    "RETRY": (0xFFFFFFFF, 0xA5A5A5A5, 0x00010001),
 }
 
 UNMAPPED = (0x005C, 0x0060, 0x007C, 0x00A0, 0x00FC, 0x0200, 0x0FFC, 0x1400, 0x1FFC, 0x4000, 0x8000,
@@ -82,7 +90,7 @@ async def register_reset_values(dut):
 
     tb.log.info("writing and reading back the read-write registers")
     for name, mask in WRITABLE.items():
-        for pattern in (0xFFFFFFFF, 0xA5A5A5A5, 0x5A5A5A5A, 0):
+        for pattern in GUARDED_PATTERNS.get(name, (0xFFFFFFFF, 0xA5A5A5A5, 0x5A5A5A5A, 0)):
             await tb.regs.write(name, pattern)
             seen = await tb.regs.read(name)
             assert seen == pattern & mask, f"{name} wrote 0x{pattern:08x}, read 0x{seen:08x}"

@@ -347,6 +347,15 @@ RW_MASKS = {
     EVQ_SIZE: 0x1FFF, FRAME_THRESH: 0xFFFF, COAL_TIMEOUT: 0xFFFFFFFF, RETRY: 0xFFFF, WT_BASE: 0xFFFFFFFF,
     CAND_THRESH: 0xFFFF, DBG_ADDR: 0xFFFF,
 }
+RESET_NONZERO = {RETRY: 64}
+
+# Patterns that the write guards accept, with the size written before the producer index
+LEGAL_PATTERNS = {
+    JOB_SIZE: (0xFFFFFF00, 0xA5A5A402, 0x00000100),
+    JOB_PROD: (0xFFFFFFFF, 0xA5A5A5A5, 0),
+    EVQ_SIZE: (0xFFFFF000, 0xA5A5A002, 0x00001000),
+    RETRY: (0xFFFFFFFF, 0xA5A5A5A5, 0x00010001),
+}
 RO_REGS = [ID, STATUS, JOB_CONS, JOB_FETCH, EVQ_PROD, FRAME_COUNT, BUILD, PERF_TOTAL, PERF_ISSUE, *PERF_STALL,
            PERF_MAX_GAP, PERF_LAYERS]
 UNMAPPED = [0x05C, 0x060, 0x07C, 0x0A0, 0x0FC, 0x200, 0x800, 0xFFC, 0x1400, 0x1800, 0x1FFC, 0x4000, 0x8000,
@@ -362,13 +371,14 @@ async def test_register_reset_and_access(dut):
     assert await bench.read(ID) == 0x53514231
     assert await bench.read(BUILD) == expected_build
     for addr in [CTRL, STATUS, INT_STATUS, *RW_MASKS.keys(), *RO_REGS[2:6], LAST_ERROR, *RO_REGS[7:]]:
-        assert await bench.read(addr) == 0, f"register {addr:#x} does not reset to 0"
+        want = RESET_NONZERO.get(addr, 0)
+        assert await bench.read(addr) == want, f"register {addr:#x} does not reset to {want:#x}"
     for index in range(0, 64, 9):
         assert await bench.read(PERF_LAYER + 4 * index) == 0
 
     dut._log.info("checking read-write masks")
     for addr, mask in RW_MASKS.items():
-        for pattern in (0xFFFFFFFF, 0xA5A5A5A5, 0):
+        for pattern in LEGAL_PATTERNS.get(addr, (0xFFFFFFFF, 0xA5A5A5A5, 0)):
             await bench.write(addr, pattern)
             got = await bench.read(addr)
             assert got == pattern & mask, f"{addr:#x}: wrote {pattern:#x}, read {got:#x}"
@@ -551,6 +561,127 @@ async def test_reset_mid_traffic(dut):
     await bench.cycles(60)
     assert val(dut.job_valid) == 0, "a descriptor read from before reset was delivered"
     assert val(dut.s_axil_bvalid) == 0, "stale write response after reset"
+
+
+@cocotb.test()
+async def test_register_guards(dut):
+    """Writes that would break the ring, the queue or a running job get SLVERR and change nothing."""
+    bench = await setup(dut, 17)
+
+    async def refused(addr, value, keep):
+        await bench.write(addr, value, expect_resp=SLVERR)
+        got = await bench.read(addr)
+        assert got == keep, f"{addr:#x} holds {got:#x} after a refused write of {value:#x}, expected {keep:#x}"
+
+    dut._log.info("ring sizes out of range, and a producer index with no ring")
+    for value in (0, 1, 257, 0x1FF):
+        await refused(JOB_SIZE, value, 0)
+    await refused(JOB_PROD, 0, 0)
+    await bench.write(JOB_BASE, 0x10000)
+    await bench.write(JOB_SIZE, 8)
+    for value in (8, 9, 200, 255):
+        await refused(JOB_PROD, value, 0)
+
+    dut._log.info("ring base and size while enabled, busy or not empty")
+    await bench.write(CTRL, CTRL_ENABLE)
+    await refused(JOB_BASE, 0x20000, 0x10000)
+    await refused(JOB_SIZE, 16, 8)
+    await bench.write(CTRL, 0)
+    dut.ctrl_busy.value = 1
+    await bench.cycles(2)
+    await refused(JOB_BASE, 0x20000, 0x10000)
+    await refused(JOB_SIZE, 16, 8)
+    dut.ctrl_busy.value = 0
+    await bench.cycles(2)
+    await bench.write(JOB_PROD, 3)
+    await refused(JOB_BASE, 0x20000, 0x10000)
+    await refused(JOB_SIZE, 16, 8)
+
+    dut._log.info("a ring size at or below the indices")
+    for index in range(3):
+        bench.memory.write(0x10000 + 32 * index, desc_bytes(width=20 + index))
+    seq = Sequencer(bench, run_cycles=(1, 5))
+    cocotb.start_soon(seq.run())
+    await bench.write(CTRL, CTRL_ENABLE)
+    await bench.wait_for(lambda: len(seq.jobs) == 3, 2000, "three jobs")
+    await bench.write(CTRL, 0)
+    await bench.wait_for(lambda: val(dut.job_valid) == 0, 200, "empty ring")
+    await bench.cycles(100)
+    assert await bench.read(JOB_CONS) == 3
+    for value in (2, 3):
+        await refused(JOB_SIZE, value, 8)
+    await bench.write(JOB_SIZE, 4)
+    await bench.write(JOB_BASE, 0x20000)
+    assert await bench.read(JOB_BASE) == 0x20000
+
+    dut._log.info("soft reset, then queue sizes out of range")
+    await bench.write(CTRL, CTRL_SOFT_RESET)
+    await bench.wait_for(lambda: val(dut.soft_reset) == 1, 100, "soft reset")
+    await bench.wait_for(lambda: val(dut.soft_reset) == 0, 100, "soft reset end")
+    writes = len(bench.wr.writes)
+    for value in (0, 1, 4097, 0x1FFF):
+        await refused(EVQ_SIZE, value, 0)
+    await setup_queue(bench, 0x90000, 4)
+
+    dut._log.info("queue base and size while enabled, busy or holding an event")
+    await bench.write(CTRL, CTRL_ENABLE)
+    await refused(EVQ_BASE, 0x91000, 0x90000)
+    await refused(EVQ_SIZE, 16, 4)
+    await bench.write(CTRL, 0)
+    dut.ctrl_busy.value = 1
+    await bench.cycles(2)
+    await refused(EVQ_BASE, 0x91000, 0x90000)
+    dut.ctrl_busy.value = 0
+    bench.memory.set_word(0x90000 + 4 * 3, 0x80000000)
+    for number in range(4):
+        await hand_event(dut, evt_word(0, number))
+    await bench.poll(STATUS, ST_EVQ_OVERFLOW, 100, "the writer waiting on a valid slot")
+    assert await bench.read(EVQ_PROD) == 3
+    await refused(EVQ_BASE, 0x91000, 0x90000)
+    await refused(EVQ_SIZE, 16, 4)
+    bench.memory.set_word(0x90000 + 4 * 3, 0)
+    await bench.wait_for(lambda: len(bench.wr.writes) == writes + 4, 500, "the waiting event")
+    await bench.cycles(5)
+
+    dut._log.info("a queue size at or below EVQ_PROD, then accepted while stopped")
+    assert await bench.read(EVQ_PROD) == 0
+    for number in range(3):
+        bench.memory.set_word(0x90000 + 4 * number, 0)
+    for number in range(3):
+        await hand_event(dut, evt_word(0, 8 + number))
+    await bench.wait_for(lambda: len(bench.wr.writes) == writes + 7, 500, "three more writes")
+    await bench.cycles(5)
+    assert await bench.read(EVQ_PROD) == 3
+    for value in (2, 3):
+        await refused(EVQ_SIZE, value, 4)
+    bench.slot.error_addrs[0x90000] = (0, SLVERR)
+    await hand_event(dut, evt_word(0, 12))
+    await bench.poll(STATUS, ST_EVQ_STOPPED, 100, "the writer stop")
+    bench.slot.error_addrs.clear()
+    await refused(EVQ_SIZE, 1, 4)
+    await bench.write(EVQ_SIZE, 2)
+    await bench.write(EVQ_BASE, 0x91000)
+    bench.memory.write(0x91000, bytes(8))
+    await bench.write(CTRL, CTRL_EVQ_RESTART)
+    await bench.wait_for(lambda: len(bench.wr.writes) == writes + 8, 500, "the kept event")
+    await bench.cycles(5)
+    assert bench.memory.word(0x91000) == 0x80000000 | evt_word(0, 12)
+
+    dut._log.info("RETRY of 0, WT_BASE and CAND_THRESH while busy")
+    await bench.write(RETRY, 9)
+    await refused(RETRY, 0, 9)
+    await refused(RETRY, 0xFFFF0000, 9)
+    await bench.write(WT_BASE, 0x4440)
+    await bench.write(CAND_THRESH, 0x7F)
+    dut.ctrl_busy.value = 1
+    await bench.cycles(2)
+    await refused(WT_BASE, 0x5550, 0x4440)
+    await refused(CAND_THRESH, 0x80, 0x7F)
+    dut.ctrl_busy.value = 0
+    await bench.cycles(2)
+    await bench.write(WT_BASE, 0x5550)
+    await bench.write(CAND_THRESH, 0x80)
+    assert await bench.read(WT_BASE) == 0x5550 and await bench.read(CAND_THRESH) == 0x80
 
 
 # ---------------------------------------------------------------------------
@@ -864,12 +995,12 @@ async def test_event_writer_random(dut):
     """Random valid slots cleared by firmware while the writer runs, with wrap and retry."""
     bench = await setup(dut, 8)
     rng = bench.rng
-    for base, size, count in ((0x40000, 7, 40), (0x41000, 4, 25), (0x42000, 1, 6)):
+    for base, size, count in ((0x40000, 7, 40), (0x41000, 4, 25), (0x42000, 2, 6)):
         dut._log.info(f"queue at {base:#x} with {size} slots")
         await bench.write(CTRL, CTRL_SOFT_RESET)
         await bench.wait_for(lambda: val(dut.soft_reset) == 1, 100, "soft reset")
         await bench.wait_for(lambda: val(dut.soft_reset) == 0, 100, "soft reset end")
-        await setup_queue(bench, base, size, retry=rng.randint(0, 20))
+        await setup_queue(bench, base, size, retry=rng.randint(1, 20))
         firmware = Firmware(bench, base, size)
         # Leave the last lap's entries from the firmware position to the end unconsumed
         start = rng.choice([0, 0, rng.randrange(size)])
@@ -1027,8 +1158,8 @@ async def test_soft_reset(dut):
     await bench.write(OPC_WIN + 16 * 5 + 8, 0xCAFEF00D)
     await bench.write(THR_WIN + 4 * 77, 0x1ABCD)
     await bench.write(WT_BASE, 0x1230)
-    await bench.write(CTRL, CTRL_ENABLE)
     await setup_queue(bench, 0x80000, 8)
+    await bench.write(CTRL, CTRL_ENABLE)
     dut.ctrl_busy.value = 1
     dut.ctrl_axi_idle.value = 0
     for index in range(3):

@@ -393,7 +393,9 @@ listed under `Points that cannot be hit`_.
      - ``test_corners.bank_fit_reads_next_kernel``
      - ``c_reject_bank_fit``
 
-Register port errors complete with SLVERR.
+Register port errors complete with SLVERR. A write that breaks the rule of
+its register is refused, and the test reads the register back to check that
+it kept its value, then runs the next legal job against the model.
 
 .. list-table::
    :header-rows: 1
@@ -408,6 +410,31 @@ Register port errors complete with SLVERR.
    * - A read from an unmapped address
      - ``test_host.unmapped_slverr``
      - ``c_axil_read_slverr``
+   * - ``JOB_BASE`` written while enabled, busy, or with a job posted
+     - ``test_guards.ring_moved_outside_rule``
+     - ``c_guard_job_base``
+   * - ``JOB_SIZE`` of 0, 1, above 256 or not above ``JOB_PROD``
+     - ``test_guards.ring_size_out_of_range``
+     - ``c_guard_job_size``
+   * - ``JOB_PROD`` at or past ``JOB_SIZE``
+     - ``test_guards.job_prod_past_size``
+     - ``c_guard_job_prod``
+   * - ``EVQ_BASE`` written while enabled, busy, or with an event waiting in
+       the block
+     - ``test_guards.event_queue_moved_outside_rule``
+     - ``c_guard_evq_base``
+   * - ``EVQ_SIZE`` of 0, 1, above 4,096 or not above ``EVQ_PROD``
+     - ``test_guards.event_queue_size_out_of_range``
+     - ``c_guard_evq_size``
+   * - ``RETRY`` of 0
+     - ``test_guards.retry_zero``
+     - ``c_guard_retry``
+   * - ``WT_BASE`` written while busy
+     - ``test_guards.weights_and_threshold_while_busy``
+     - ``c_guard_wt_base``
+   * - ``CAND_THRESH`` written while busy
+     - ``test_guards.weights_and_threshold_while_busy``
+     - ``c_guard_cand_thresh``
 
 Abort and soft reset
 --------------------

@@ -66,6 +66,7 @@ module sqb_host_cov
   logic stopped;
   logic after_fault;
   logic write_accept;
+  logic write_refused;
   logic written_wrap;
   logic written_first;
 
@@ -74,6 +75,7 @@ module sqb_host_cov
   assign slot_found_valid = slot_rsp_data[32'(lane)*WORD_BITS+EVT_VALID_BIT];
   assign fault = (slot_done && slot_done_err) || (write_done && write_done_resp != RESP_OKAY);
   assign write_accept = write_req_valid && write_req_ready;
+  assign write_refused = s_axil_bvalid && s_axil_bready && (s_axil_bresp == RESP_SLVERR);
 
   // Pick the wrap bit of the strobed slot
   always_comb begin
@@ -186,6 +188,32 @@ module sqb_host_cov
   c_axil_read_slverr :
   cover property (@(posedge clk) disable iff (!host_rst_n)
       s_axil_rvalid && s_axil_rready && s_axil_rresp == RESP_SLVERR);
+
+  // Refused register writes
+  c_guard_job_base :
+  cover property (@(posedge clk) disable iff (!host_rst_n)
+      write_refused && write_addr == REG_JOB_BASE);
+  c_guard_job_size :
+  cover property (@(posedge clk) disable iff (!host_rst_n)
+      write_refused && write_addr == REG_JOB_SIZE);
+  c_guard_job_prod :
+  cover property (@(posedge clk) disable iff (!host_rst_n)
+      write_refused && write_addr == REG_JOB_PROD);
+  c_guard_evq_base :
+  cover property (@(posedge clk) disable iff (!host_rst_n)
+      write_refused && write_addr == REG_EVQ_BASE);
+  c_guard_evq_size :
+  cover property (@(posedge clk) disable iff (!host_rst_n)
+      write_refused && write_addr == REG_EVQ_SIZE);
+  c_guard_retry :
+  cover property (@(posedge clk) disable iff (!host_rst_n)
+      write_refused && write_addr == REG_RETRY);
+  c_guard_wt_base :
+  cover property (@(posedge clk) disable iff (!host_rst_n)
+      write_refused && write_addr == REG_WT_BASE);
+  c_guard_cand_thresh :
+  cover property (@(posedge clk) disable iff (!host_rst_n)
+      write_refused && write_addr == REG_CAND_THRESH);
 
   // Soft reset with the event writer stopped or waiting
   c_soft_reset_evq_stopped :

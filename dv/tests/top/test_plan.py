@@ -450,7 +450,9 @@ async def soft_reset_in_state(dut, state):
         assert (await tb.regs.status())["EVQ_STOPPED"] == 1
     else:
         tb.events.size = 2
+        await tb.regs.control(enable=0)
         await tb.events.setup()
+        await tb.regs.control(enable=1)
         await tb.jobs.post(*[bad_descriptor() for _ in range(4)])
         await tb.cycles(2000)
         assert (await tb.regs.status())["EVQ_OVERFLOW"] == 1

@@ -38,5 +38,15 @@ bind sqb_host sqb_host_chk u_host_chk (
     .evt_handover   (job.evt_valid && job.evt_ready),
     .evt_data       (job.evt_data),
     .evq_base       (evq_base),
-    .evq_size       (evq_size)
+    .evq_size       (evq_size),
+    .busy           (ctrl.busy),
+    .job_size       (job_size),
+    .job_prod       (job_prod),
+    .job_fetch      (job_fetch),
+    .job_cons       (job_cons),
+    .evq_prod       (evq_prod),
+    .evq_stopped    (evq_stopped),
+    .retry_cycles   (retry_cycles),
+    .wt_base        (ctrl.wt_base),
+    .cand_thresh    (ctrl.cand_thresh)
 );

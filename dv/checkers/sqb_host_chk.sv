@@ -48,7 +48,19 @@ module sqb_host_chk
     input logic evt_handover,
     input logic [29:0] evt_data,
     input logic [31:0] evq_base,
-    input logic [12:0] evq_size
+    input logic [12:0] evq_size,
+
+    // Guarded registers
+    input logic busy,
+    input logic [8:0] job_size,
+    input logic [7:0] job_prod,
+    input logic [7:0] job_fetch,
+    input logic [7:0] job_cons,
+    input logic [11:0] evq_prod,
+    input logic evq_stopped,
+    input logic [15:0] retry_cycles,
+    input logic [31:0] wt_base,
+    input logic [15:0] cand_thresh
 );
   localparam int unsigned SLOT_BYTES = WORD_BITS / 8;
   localparam int unsigned SLOTS_PER_BEAT = BEAT_BYTES / SLOT_BYTES;
@@ -227,4 +239,28 @@ module sqb_host_chk
       write_req_valid && write_req_ready |->
       (order_count != '0) && (written_word[29:0] == order_queue[order_head]) &&
       written_word[EVT_VALID_BIT] && (written_word[EVT_WRAP_BIT] == written_last));
+  // Check the ring indices stay inside the ring
+  a_ring_indices :
+  assert property (@(posedge clk) disable iff (!host_rst_n)
+      (job_size == '0) ? (job_prod == '0 && job_fetch == '0 && job_cons == '0) :
+      ({1'b0, job_prod} < job_size && {1'b0, job_fetch} < job_size &&
+       {1'b0, job_cons} < job_size));
+
+  // Check the producer slot stays inside a running queue
+  a_queue_index :
+  assert property (@(posedge clk) disable iff (!host_rst_n)
+      evq_size != '0 && !evq_stopped |-> {1'b0, evq_prod} < evq_size);
+
+  a_retry_nonzero :
+  assert property (@(posedge clk) disable iff (!host_rst_n) retry_cycles != '0);
+
+  // Check a job sees one weight base and one candidate threshold
+  a_settings_held :
+  assert property (@(posedge clk) disable iff (!host_rst_n) busy && $past(
+      busy
+  ) |-> $stable(
+      wt_base
+  ) && $stable(
+      cand_thresh
+  ));
 endmodule

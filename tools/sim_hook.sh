@@ -16,4 +16,15 @@ if [[ -n "${SIM_RANDOM_INIT:-}" ]]; then
 fi
 
 # Run the simulation; a failed cocotb test still exits 0, so dv/run.py reads results.xml
-exec poppy "${options[@]}"
+set +e
+poppy "${options[@]}" 2>&1 | tee "$SIM_BUILD_DIR/poppy.log"
+status=${PIPESTATUS[0]}
+set -e
+
+# Fail the run on a concurrent assertion, which Poppy only logs as ProcAssertFail
+failures=$(grep -c "\[ProcAssertFail\]" "$SIM_BUILD_DIR/poppy.log" || true)
+if [[ "$failures" != "0" ]]; then
+  echo "sim_hook: $failures concurrent assertion failures"
+  exit 1
+fi
+exit "$status"

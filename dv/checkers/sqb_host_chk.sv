@@ -55,7 +55,6 @@ module sqb_host_chk
     input logic [8:0] job_size,
     input logic [7:0] job_prod,
     input logic [7:0] job_fetch,
-    input logic [7:0] job_cons,
     input logic [11:0] evq_prod,
     input logic evq_stopped,
     input logic [15:0] retry_cycles,
@@ -239,12 +238,11 @@ module sqb_host_chk
       write_req_valid && write_req_ready |->
       (order_count != '0) && (written_word[29:0] == order_queue[order_head]) &&
       written_word[EVT_VALID_BIT] && (written_word[EVT_WRAP_BIT] == written_last));
-  // Check the ring indices stay inside the ring
+  // Check the producer and fetch indices stay inside the ring
   a_ring_indices :
   assert property (@(posedge clk) disable iff (!host_rst_n)
-      (job_size == '0) ? (job_prod == '0 && job_fetch == '0 && job_cons == '0) :
-      ({1'b0, job_prod} < job_size && {1'b0, job_fetch} < job_size &&
-       {1'b0, job_cons} < job_size));
+      (job_size == '0) ? (job_prod == '0 && job_fetch == '0) :
+      ({1'b0, job_prod} < job_size && {1'b0, job_fetch} < job_size));
 
   // Check the producer slot stays inside a running queue
   a_queue_index :

@@ -54,5 +54,14 @@ HDR_SUITE = [
     {
         **unit("dma", "sqb_hdr_dma_tb"),
         "filelists": ["dv/tests/hdr/unit/dma/dma_tb.f", "rtl/macro_models.f"],
+        "random_init": "sqb_hdr_dma_tb",
+    },
+    {
+        **unit("dma", "sqb_hdr_dma_tb"),
+        "name": "hdr_dma_narrow",
+        "filelists": ["dv/tests/hdr/unit/dma/dma_tb.f", "rtl/macro_models.f"],
+        "defines": ["SQB_HDR_MAX_WIDTH=256"],
+        "env": ["HDR_MAX_WIDTH=256"],
+        "random_init": "sqb_hdr_dma_tb",
     },
 ]

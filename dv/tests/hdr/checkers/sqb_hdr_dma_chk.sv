@@ -140,6 +140,9 @@ module sqb_hdr_dma_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       idle |-> (reads_out == '0) && !m_axi_arvalid);
 
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> idle);
+
   // Nothing driven out of reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !m_axi_arvalid && !m_axi_rready && !error);

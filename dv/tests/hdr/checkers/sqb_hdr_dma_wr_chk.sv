@@ -181,6 +181,9 @@ module sqb_hdr_dma_wr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       idle |-> (responses_owed == '0) && (data_owed == '0) && !m_axi_awvalid);
 
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> idle);
+
   // Nothing driven out of reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready &&

@@ -203,48 +203,60 @@ class HdrDmaBench:
             getattr(dut, f"{name}_stride").value = frame.stride[name]
         dut.stats_base.value = frame.stats_base
 
-    async def pulse(self, name):
-        await FallingEdge(self.dut.clk)
-        getattr(self.dut, name).value = 1
-        await FallingEdge(self.dut.clk)
-        getattr(self.dut, name).value = 0
+    async def start_frame(self, frame, record=None, read=True, write=True, release_reset=False):
+        """Pulse the start of either side, optionally in the first cycle out of reset"""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        self.set_frame(frame)
+        if read:
+            for name in READ_STREAMS:
+                self.taken[name] = []
+            self.first_take = None
+            self.last_take = None
+            self.rd_errors = []
+        if write:
+            self.credits = OUT_BEATS
+            self.wr_errors = []
+            self.done_cycles = []
+            self.b_cycles = []
+            self.stats_queue = []
+            self.stats_index = 0
+        if release_reset:
+            dut.rst_n.value = 1
+            self.outstanding = 0
+        if read:
+            dut.rd_start.value = 1
+        if write:
+            dut.wr_start.value = 1
+        await FallingEdge(dut.clk)
+        if read:
+            dut.rd_start.value = 0
+        if write:
+            dut.wr_start.value = 0
+        if read:
+            for name in READ_STREAMS:
+                self.taking[name] = name in frame.used()
+        if write:
+            self.out_queue = [(x, y) for y in range(frame.height) for x in range(frame.width)]
+            self.out_queue.reverse()
+            self.stats_queue = list(record)
 
     async def start_read(self, frame):
-        await FallingEdge(self.dut.clk)
-        self.set_frame(frame)
-        for name in READ_STREAMS:
-            self.taken[name] = []
-        self.first_take = None
-        self.last_take = None
-        self.rd_errors = []
-        self.dut.rd_start.value = 1
-        await FallingEdge(self.dut.clk)
-        self.dut.rd_start.value = 0
-        for name in READ_STREAMS:
-            self.taking[name] = name in frame.used()
+        await self.start_frame(frame, read=True, write=False)
 
     async def start_write(self, frame, record):
-        await FallingEdge(self.dut.clk)
-        self.set_frame(frame)
-        self.credits = OUT_BEATS
-        self.wr_errors = []
-        self.done_cycles = []
-        self.b_cycles = []
-        self.stats_queue = []
-        self.stats_index = 0
-        self.dut.wr_start.value = 1
-        await FallingEdge(self.dut.clk)
-        self.dut.wr_start.value = 0
-        self.out_queue = [(x, y) for y in range(frame.height) for x in range(frame.width)]
-        self.out_queue.reverse()
-        self.stats_queue = list(record)
+        await self.start_frame(frame, record, read=False, write=True)
 
-    async def stop(self, read=True, write=True):
-        await FallingEdge(self.dut.clk)
+    def quiet(self):
+        """Frame control stops taking and sending"""
         for name in READ_STREAMS:
             self.taking[name] = False
         self.out_queue = []
         self.stats_queue = []
+
+    async def stop(self, read=True, write=True):
+        await FallingEdge(self.dut.clk)
+        self.quiet()
         self.dut.rd_stop.value = int(read)
         self.dut.wr_stop.value = int(write)
         await FallingEdge(self.dut.clk)
@@ -319,8 +331,10 @@ class HdrDmaBench:
                 dut.stats_last.value = int(self.stats_index == len(self.stats_queue) - 1)
             dut.stats_valid.value = int(stats_valid)
 
-            # Sample the handshakes of the coming edge
+            # Sample the handshakes of the coming edge, none while in reset
             await read_only
+            if not int(dut.rst_n.value):
+                continue
             if stats_valid and int(dut.stats_ready.value):
                 self.stats_index += 1
                 stats_valid = False

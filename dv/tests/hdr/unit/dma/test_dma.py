@@ -1,5 +1,6 @@
 """HDR DMA unit: stream order, burst split, packing, record, errors and stop against the specification"""
 
+import os
 import random
 
 import cocotb
@@ -8,6 +9,10 @@ from cocotb.triggers import ClockCycles, FallingEdge
 from hdr_dma_bench import (BEAT, READ_STREAMS, REGIONS, STATS_BEATS, STREAM_CODES, FILL, OUT_BEATS,
                            HdrDmaBench, make_frame, region_of, split_bursts)
 from sqbtb.regs import Resp
+
+# Widest frame of the build, and cycles from the last write response to done
+MAX_WIDTH = int(os.environ.get("HDR_MAX_WIDTH", "2048"))
+DONE_DELAY = 2
 
 # Width, height, exposures, reference, row offset in the region, padding between rows
 READ_CASES = [
@@ -38,11 +43,14 @@ def frame_cycles(frame, streams=4):
     return 2000 + 4 * frame.width * frame.height
 
 
-async def run_read(bench, frame):
-    """Read one frame and check its pixels and bursts"""
+def prepare_read(bench, frame):
+    """Fill the frame's streams and return their pixels and the first burst of the frame"""
     expected = {name: bench.fill_stream(frame, name) for name in frame.used()}
-    first_read = len(bench.dram.reads)
-    await bench.start_read(frame)
+    return expected, len(bench.dram.reads)
+
+
+async def check_read(bench, frame, expected, first_read):
+    """Wait for every pixel of the frame and check them and the bursts that fetched them"""
     total = frame.width * frame.height
     await bench.wait_for(lambda: all(len(bench.taken[n]) >= total for n in frame.used()),
                          frame_cycles(frame), "every pixel of the frame")
@@ -52,7 +60,13 @@ async def run_read(bench, frame):
             bench.fail(f"unused stream {name} presents a pixel")
     bench.check_pixels(frame, expected)
     bench.check_read_bursts(frame, bench.dram.reads[first_read:])
-    return expected
+
+
+async def run_read(bench, frame):
+    """Read one frame and check its pixels and bursts"""
+    expected, first_read = prepare_read(bench, frame)
+    await bench.start_read(frame)
+    await check_read(bench, frame, expected, first_read)
 
 
 def record_words(rng, frame_id):
@@ -69,13 +83,14 @@ def expected_write_bursts(frame):
     return bursts + [(frame.stats_base, 16), (frame.stats_base + 256, 1)]
 
 
-async def run_write(bench, frame, rng, frame_id=0):
-    """Write one frame and its record and check memory, bursts, credits and done"""
-    record = record_words(rng, frame_id)
+def prepare_write(bench, frame, rng, frame_id):
+    """Fill the output area and return the record and the counts before the frame"""
     bench.fill_output(frame)
-    first_write = len(bench.dram.writes)
-    credits_before = bench.credit_count
-    await bench.start_write(frame, record)
+    return record_words(rng, frame_id), len(bench.dram.writes), bench.credit_count
+
+
+async def check_write(bench, frame, record, first_write, credits_before):
+    """Wait for done and check memory, bursts, credits and the timing of done"""
     await bench.wait_for(lambda: bench.done_cycles, frame_cycles(frame), "write done")
     await ClockCycles(bench.dut.clk, 20)
     await FallingEdge(bench.dut.clk)
@@ -83,9 +98,11 @@ async def run_write(bench, frame, rng, frame_id=0):
     # Done once, after the last response
     if len(bench.done_cycles) != 1:
         bench.fail(f"done pulsed {len(bench.done_cycles)} times")
-    elif not bench.b_cycles or not 0 < bench.done_cycles[0] - bench.b_cycles[-1] <= 4:
+    elif not bench.b_cycles or not 0 < bench.done_cycles[0] - bench.b_cycles[-1] <= DONE_DELAY:
         bench.fail(f"done at cycle {bench.done_cycles[0]}, last response at "
                    f"{bench.b_cycles[-1] if bench.b_cycles else None}")
+    else:
+        bench.log.info("  done %d cycles after the last response", bench.done_cycles[0] - bench.b_cycles[-1])
     if not int(bench.dut.wr_idle.value):
         bench.fail("write side not idle after done")
 
@@ -112,12 +129,22 @@ async def run_write(bench, frame, rng, frame_id=0):
                    f"{bench.credits} held")
 
 
+async def run_write(bench, frame, rng, frame_id=0):
+    """Write one frame and its record and check them"""
+    record, first_write, credits_before = prepare_write(bench, frame, rng, frame_id)
+    await bench.start_write(frame, record)
+    await check_write(bench, frame, record, first_write, credits_before)
+
+
 @cocotb.test()
 async def read_frames(dut):
     """Every used stream in raster order for widths on and off a beat, padded strides and rows
     across 4 KiB"""
     bench = await start(dut, seed=3)
     for width, height, exposures, ref_enable, offset, padding in READ_CASES:
+        if width > MAX_WIDTH:
+            dut._log.info("skip width %d, above this build's %d", width, MAX_WIDTH)
+            continue
         frame = make_frame(width, height, exposures, ref_enable, offset, padding)
         dut._log.info("read %dx%d, %d exposures, reference %s, offset 0x%x, stride 0x%x", width,
                       height, exposures, ref_enable, offset, frame.stride["e0"])
@@ -134,7 +161,7 @@ async def read_throughput(dut):
     30 % R stalls"""
     bench = await start(dut, seed=7, channel_stall=0)
     bench.lockstep = True
-    frame = make_frame(640, 8, 3, True)
+    frame = make_frame(min(640, MAX_WIDTH), 8, 3, True)
     samples = []
 
     async def sample_outstanding():
@@ -165,6 +192,9 @@ async def write_frames(dut):
     bench = await start(dut, seed=5)
     rng = random.Random(5)
     for index, (width, height, offset, padding) in enumerate(WRITE_CASES):
+        if width > MAX_WIDTH:
+            dut._log.info("skip width %d, above this build's %d", width, MAX_WIDTH)
+            continue
         frame = make_frame(width, height, offset=offset, padding=padding, stats_offset=0x200 * index)
         dut._log.info("write %dx%d, offset 0x%x, stride 0x%x", width, height, offset, frame.stride["out"])
         await run_write(bench, frame, rng, frame_id=index)
@@ -282,5 +312,48 @@ async def stop_mid_frame(dut):
         clean = make_frame(56, 8, 2, True, offset=0x500, padding=0x30, stats_offset=0x200)
         write = cocotb.start_soon(run_write(bench, clean, rng, frame_id=4))
         await run_read(bench, clean)
+        await write
+    bench.finish()
+
+
+@cocotb.test()
+async def reset_mid_frame(dut):
+    """A reset with reads outstanding and a write burst under way, then a frame that starts in the
+    first cycle after it"""
+    bench = await start(dut, seed=19)
+    rng = random.Random(19)
+    for delay in (200, 700):
+        frame = make_frame(160, 8, 3, True, offset=0x40)
+        for stream in frame.used():
+            bench.fill_stream(frame, stream)
+        bench.fill_output(frame)
+        await bench.start_read(frame)
+        await bench.start_write(frame, record_words(rng, 5))
+        await ClockCycles(dut.clk, delay)
+        await bench.wait_for(lambda: int(dut.m_axi_wvalid.value) and not int(dut.m_axi_wlast.value),
+                             2000, "a write burst under way")
+        await ClockCycles(dut.clk, 2)
+        await FallingEdge(dut.clk)
+        dut._log.info("reset after %d cycles with %d reads outstanding, wvalid %d", delay,
+                      bench.outstanding, int(dut.m_axi_wvalid.value))
+        bench.quiet()
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 4)
+        await FallingEdge(dut.clk)
+        for name in ("m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid", "m_axi_rready", "m_axi_bready",
+                     "rd_error", "wr_error", "wr_done", "wr_credit"):
+            if int(getattr(dut, name).value):
+                bench.fail(f"{name} high in reset")
+        for name in READ_STREAMS:
+            if int(getattr(dut, f"{name}_valid").value):
+                bench.fail(f"{name} presents a pixel in reset")
+
+        # Start both sides in the first cycle out of reset
+        clean = make_frame(72, 8, 3, True, offset=0x900, padding=0x10, stats_offset=0x600)
+        expected, first_read = prepare_read(bench, clean)
+        record, first_write, credits_before = prepare_write(bench, clean, rng, 6)
+        await bench.start_frame(clean, record, release_reset=True)
+        write = cocotb.start_soon(check_write(bench, clean, record, first_write, credits_before))
+        await check_read(bench, clean, expected, first_read)
         await write
     bench.finish()

@@ -334,7 +334,13 @@ is high when no read is outstanding and no beat is on its way to a buffer.
 The write side completes the bursts whose addresses are already out, with
 their real data, drops later pixels and record beats, and then drops the beats
 left in the OUT buffer that no burst took. No credit is returned for dropped
-beats, and no record is written. ``wr.idle`` is high when every issued burst
+beats, and no record is written. A stop that comes after the record's first
+burst is issued lets that burst complete, so stop the write side before the
+record if no part of it may reach memory.
+
+An error response on a burst that completes after the stop is still reported,
+if it is the frame's first, so frame control decides whether an error during
+an abort counts. ``wr.idle`` is high when every issued burst
 has its response and the OUT buffer is empty, so it can come a few cycles
 after the last response of a stopped frame.
 

@@ -61,7 +61,7 @@ HDR_SUITE = [
         "filelists": ["dv/tests/hdr/unit/host/host_tb.f"],
         "random_init": "sqb_hdr_regs",
     },
-    # The DMA bench builds from its own list, so it runs before the other units exist
+    # The DMA bench builds from its own list of the DMA units, the package and their interfaces
     {
         **unit("dma", "sqb_hdr_dma_tb"),
         "filelists": ["dv/tests/hdr/unit/dma/dma_tb.f", "rtl/macro_models.f"],

@@ -6,8 +6,10 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
 
-from hdr_dma_bench import (BEAT, READ_STREAMS, REGIONS, STATS_BEATS, STREAM_CODES, FILL, OUT_BEATS,
+from hdr_dma_bench import (BEAT, FILL, OUT_BEATS, PAGE, READ_STREAMS, STATS_BEATS, STREAM_CODES,
                            HdrDmaBench, make_frame, region_of, split_bursts)
+
+PAGE_BEATS = PAGE // BEAT
 from sqbtb.regs import Resp
 
 # Widest frame of the build, and cycles from the last write response to done
@@ -30,6 +32,7 @@ WRITE_CASES = [
     (22, 8, 0xFF0, 0x010),
     (198, 8, 0xF40, 0x1A0),
     (640, 8, 0x000, 0x000),
+    (2048, 8, 0x030, 0x000),
 ]
 
 
@@ -356,4 +359,53 @@ async def reset_mid_frame(dut):
         write = cocotb.start_soon(check_write(bench, clean, record, first_write, credits_before))
         await check_read(bench, clean, expected, first_read)
         await write
+    bench.finish()
+
+
+@cocotb.test()
+async def random_frames(dut):
+    """Random legal frames on both sides at once, on a fixed seed"""
+    bench = await start(dut, seed=23)
+    rng = random.Random(23)
+    for index in range(8):
+        width = 2 * rng.randint(8, min(MAX_WIDTH, 400) // 2)
+        height = 2 * rng.randint(4, 6)
+        exposures = rng.randint(1, 3)
+        ref_enable = rng.random() < 0.5
+        offset = BEAT * rng.randrange(PAGE_BEATS)
+        padding = BEAT * rng.randint(0, 20)
+        frame = make_frame(width, height, exposures, ref_enable, offset, padding,
+                           stats_offset=0x200 * rng.randrange(64))
+        bench.take_gap = rng.choice([0.0, 0.3, 0.7])
+        bench.out_gap = rng.choice([0.0, 0.3])
+        dut._log.info("frame %d: %dx%d, %d exposures, reference %s, offset 0x%x, stride 0x%x", index,
+                      width, height, exposures, ref_enable, offset, frame.stride["e0"])
+        write = cocotb.start_soon(run_write(bench, frame, rng, frame_id=index))
+        await run_read(bench, frame)
+        await write
+    bench.finish()
+
+
+@cocotb.test()
+async def write_backpressure(dut):
+    """Slow W and B fill the output buffer to its 64 beats, and the record waits for room"""
+    bench = await start(dut, seed=29, b_stall=0.8, channel_stall=0.95)
+    bench.out_gap = 0.0
+    bench.stats_gap = 0.0
+    rng = random.Random(29)
+    peak = 0
+
+    async def watch_buffer():
+        nonlocal peak
+        while True:
+            await FallingEdge(dut.clk)
+            peak = max(peak, int(dut.u_dma_wr.held.value))
+
+    watcher = cocotb.start_soon(watch_buffer())
+    frame = make_frame(256, 8, offset=0xF80, padding=0x40)
+    await run_write(bench, frame, rng, frame_id=7)
+    watcher.cancel()
+    dut._log.info("output buffer peak %d beats", peak)
+    if peak != OUT_BEATS:
+        bench.fail(f"output buffer peak {peak} beats, expected {OUT_BEATS}")
     bench.finish()

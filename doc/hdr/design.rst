@@ -336,13 +336,13 @@ their real data, drops later pixels and record beats, and then drops the beats
 left in the OUT buffer that no burst took. No credit is returned for dropped
 beats, and no record is written. A stop that comes after the record's first
 burst is issued lets that burst complete, so stop the write side before the
-record if no part of it may reach memory.
+record if no part of it may reach memory. ``wr.idle`` is high when every
+issued burst has its response and the OUT buffer is empty, so it can come a
+few cycles after the last response of a stopped frame.
 
-An error response on a burst that completes after the stop is still reported,
+An error response on a burst that completes after a stop is still reported,
 if it is the frame's first, so frame control decides whether an error during
-an abort counts. ``wr.idle`` is high when every issued burst
-has its response and the OUT buffer is empty, so it can come a few cycles
-after the last response of a stopped frame.
+an abort counts.
 
 Both sides take the frame from ``cfg.frame`` in the cycle of their start
 pulse, so ``cfg.frame`` must hold the new frame in that cycle. Pixels are

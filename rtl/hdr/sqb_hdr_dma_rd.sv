@@ -54,6 +54,7 @@ module sqb_hdr_dma_rd
 
   // Burst walk per stream
   logic [STREAMS-1:0] walking;
+  logic [STREAMS-1:0] sized;
   logic [STREAMS-1:0] settled;
   logic [STREAMS-1:0][BEAT_ADDR_W-1:0] addr;
   logic [STREAMS-1:0][BEAT_ADDR_W-1:0] row_addr;
@@ -136,31 +137,40 @@ module sqb_hdr_dma_rd
     logic [BEAT_ADDR_W-1:0] next_row;
     logic [RESERVE_W:0] demand;
 
-    // Size the next burst a cycle after each step, from flops
+    // Size the next burst in the cycle after each step, from flops
     assign page_left = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(addr[s][PAGE_W-1:0]);
     assign cap = (page_left < (PAGE_W + 1)'(MAX_BURST)) ? BURST_W'(page_left) : BURST_W'(MAX_BURST);
     assign row_done[s] = (ROW_BEATS_W'(size[s]) == left[s]);
     assign next_row = row_addr[s] + stride[s];
 
-    // Request only when the buffer has room for every beat of the burst
+    // Request only when the buffer has room for every beat of the burst. The check is
+    // registered, so a stream waits one cycle after sizing a burst, and a freed beat shows a
+    // cycle late, which only delays a request.
     assign demand = {1'b0, reserved[s]} + (RESERVE_W + 1)'(size[s]);
-    assign room[s] = (demand <= (RESERVE_W + 1)'(STREAM_BEATS));
     assign eligible[s] = walking[s] && settled[s] && room[s];
+
+    always_ff @(posedge clk) begin
+      room[s] <= (demand <= (RESERVE_W + 1)'(STREAM_BEATS));
+    end
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         walking[s] <= 1'b0;
+        sized[s]   <= 1'b0;
         settled[s] <= 1'b0;
       end else if (rd.start) begin
         walking[s] <= frame_used[s];
+        sized[s]   <= 1'b0;
         settled[s] <= 1'b0;
       end else if (grant[s]) begin
+        sized[s]   <= 1'b0;
         settled[s] <= 1'b0;
         if (row_done[s] && (rows_left[s] == DIM_W'(1))) begin
           walking[s] <= 1'b0;
         end
       end else begin
-        settled[s] <= walking[s];
+        sized[s]   <= walking[s];
+        settled[s] <= sized[s];
       end
     end
 
@@ -185,7 +195,7 @@ module sqb_hdr_dma_rd
     end
 
     always_ff @(posedge clk) begin
-      if (!settled[s]) begin
+      if (!sized[s]) begin
         size[s] <= (left[s] < ROW_BEATS_W'(cap)) ? BURST_W'(left[s]) : cap;
       end
     end

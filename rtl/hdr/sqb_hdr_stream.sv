@@ -47,8 +47,11 @@ module sqb_hdr_stream
   logic [DIM_W-1:0] column;
   logic [DIM_W-1:0] width_last;
   logic [HELD_W-1:0] discard;
+  logic [HELD_W-1:0] discard_next;
   logic discarding;
   logic running;
+  logic running_next;
+  logic showing;
   logic take;
   logic beat_end;
 
@@ -84,9 +87,10 @@ module sqb_hdr_stream
       .read_data (ram_data)
   );
 
-  // Read ahead into a two-entry head, counting the read in flight, so a beat can leave every
-  // cycle. An entry is read only after the cycle that wrote it, so no read meets its own write.
-  assign head_used = {1'b0, head_count} + (HEAD_W + 1)'(read_pending) - (HEAD_W + 1)'(pop);
+  // Refill the two-entry head from registers only, so the pixel take stays off the RAM enable.
+  // A beat holds at least two pixels of a row, so it leaves at most every other cycle, and two
+  // entries keep up with that. An entry is read only after the cycle that wrote it.
+  assign head_used = {1'b0, head_count} + (HEAD_W + 1)'(read_pending);
   assign ram_read  = (stored != '0) && (head_used < (HEAD_W + 1)'(HEAD_DEPTH));
 
   sqb_fifo #(
@@ -118,47 +122,52 @@ module sqb_hdr_stream
   // Present one pixel of the head beat
   assign head_pixels = head_data;
   assign discarding = (discard != '0);
-  assign px.valid = head_valid && running && !discarding;
+  assign px.valid = head_valid && showing;
   assign px.data = head_pixels[lane][PIX_W-1:0];
   assign take = px.take && px.valid;
   assign beat_end = (lane == LANE_W'(BEAT_PIXELS - 1)) || (column == width_last);
   assign pop = (discarding && head_valid) || (take && beat_end);
 
-  // Step through the row, and drop the beats left from an earlier frame at start
+  // Drop the beats left from an earlier frame at start. No pixel is taken in the start cycle,
+  // so only a dropped beat can leave then.
+  always_comb begin
+    discard_next = discard;
+    if (start) begin
+      discard_next = held + HELD_W'(beat_valid) - HELD_W'(discarding && head_valid);
+    end else if (discarding && head_valid) begin
+      discard_next = discard - 1'b1;
+    end
+  end
+
+  assign running_next = start || (running && !stop);
+
+  // Show pixels from the cycle after start until a stop, once the old beats are gone
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lane <= '0;
-      column <= '0;
       discard <= '0;
-    end else if (start) begin
-      lane <= '0;
-      column <= '0;
-      discard <= held + HELD_W'(beat_valid) - HELD_W'(pop);
+      running <= 1'b0;
+      showing <= 1'b0;
     end else begin
-      if (discarding && head_valid) begin
-        discard <= discard - 1'b1;
-      end
-      if (take) begin
-        lane   <= beat_end ? '0 : lane + 1'b1;
-        column <= (column == width_last) ? '0 : column + 1'b1;
-      end
+      discard <= discard_next;
+      running <= running_next;
+      showing <= running_next && (discard_next == '0);
+    end
+  end
+
+  // Step through the row
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      lane   <= '0;
+      column <= '0;
+    end else if (take) begin
+      lane   <= beat_end ? '0 : lane + 1'b1;
+      column <= (column == width_last) ? '0 : column + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (start) begin
       width_last <= width - 1'b1;
-    end
-  end
-
-  // Show no pixel between a stop and the next start
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      running <= 1'b0;
-    end else if (start) begin
-      running <= 1'b1;
-    end else if (stop) begin
-      running <= 1'b0;
     end
   end
 

@@ -35,7 +35,8 @@ bind sqb_hdr_dma_rd sqb_hdr_dma_chk u_dma_chk (
       u_stream_e2.read_pending,
       u_stream_e1.read_pending,
       u_stream_e0.read_pending
-    })
+    }),
+    .take({u_stream_ref.take, u_stream_e2.take, u_stream_e1.take, u_stream_e0.take})
 );
 
 bind sqb_hdr_dma_wr sqb_hdr_dma_wr_chk u_dma_wr_chk (

@@ -36,7 +36,8 @@ module sqb_hdr_dma_chk
     input logic [STREAMS-1:0] push_valid,
     input logic [STREAMS-1:0][HELD_W-1:0] held,
     input logic [STREAMS-1:0] head_ready,
-    input logic [STREAMS-1:0] head_push
+    input logic [STREAMS-1:0] head_push,
+    input logic [STREAMS-1:0] take
 );
   localparam int unsigned OUTSTANDING_W = 8;
   localparam int unsigned FLIGHT_W = 8;
@@ -142,6 +143,10 @@ module sqb_hdr_dma_chk
 
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> idle);
+
+  // No pixel is taken in the start cycle, so the unpacker counts only dropped beats then
+  a_no_take_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> (take == '0));
 
   // Nothing driven out of reset
   a_reset_quiet :

@@ -186,6 +186,31 @@ async def read_throughput(dut):
         bench.fail(f"{rate:.3f} pixels a cycle, below 0.95")
     if bench.max_outstanding != 8:
         bench.fail(f"peak {bench.max_outstanding} reads outstanding, expected 8")
+
+    # Narrow rows give short bursts, so eight of them cover less than the latency; the design
+    # notes give these rates
+    for width in (128, 64, 32):
+        narrow = make_frame(width, 16, 3, True)
+        await run_read(bench, narrow)
+        narrow_rate = width * 16 / (bench.last_take - bench.first_take + 1)
+        dut._log.info("width %d: %.3f pixels a cycle", width, narrow_rate)
+    bench.finish()
+
+
+@cocotb.test()
+async def unpack_rate(dut):
+    """Rows whose last beat holds two or six pixels unpack at one pixel a cycle from a fast memory"""
+    bench = await start(dut, seed=31, r_stall=0, channel_stall=0)
+    bench.dram.read_latency = 8
+    bench.lockstep = True
+    for width in (18, 22, 34):
+        frame = make_frame(width, 8, 3, True)
+        await run_read(bench, frame)
+        pixels = frame.width * frame.height
+        span = bench.last_take - bench.first_take + 1
+        dut._log.info("width %d: %d pixels in %d cycles from the first take", width, pixels, span)
+        if span != pixels:
+            bench.fail(f"width {width}: {pixels} pixels took {span} cycles")
     bench.finish()
 
 

@@ -239,7 +239,12 @@ Buffers
 ~~~~~~~
 
 Each buffer is a 64-entry register file behind ``sqb_ram_2p`` with a
-two-entry read-ahead head in flops, so a beat can leave in every cycle.
+two-entry head in flops that is filled ahead of use. The OUT buffer refills
+its head in the cycle in which a beat leaves, so W beats leave back to back. A
+stream buffer refills its head from registers only, which keeps the pixel take
+off the RAM's read enable. Every beat of a row holds at least two pixels, so a
+stream beat leaves at most every other cycle, and the two-entry head keeps up
+with one pixel a cycle.
 
 .. list-table::
    :header-rows: 1
@@ -295,6 +300,26 @@ stream and length of up to eight outstanding bursts and routes each R beat to
 its stream, so at most eight reads are outstanding. At 0.5 beats per output
 pixel and about 150 cycles of latency, about 75 beats are in flight, which
 eight bursts of 16 beats cover.
+
+Bursts end at the row end, so rows under 128 pixels give bursts under 16
+beats, and eight outstanding bursts then cover fewer beats than the latency
+needs. The unit test measures these read rates with all four streams taken
+together, 120 cycles of read latency and 30 % R stalls:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30
+
+   * - Width (pixels)
+     - Pixels per cycle
+   * - 640
+     - 1.00
+   * - 128
+     - 1.00
+   * - 64
+     - 0.95
+   * - 32
+     - 0.53
 
 Write bursts
 ~~~~~~~~~~~~

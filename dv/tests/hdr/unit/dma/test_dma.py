@@ -173,8 +173,21 @@ async def read_throughput(dut):
             samples.append(bench.outstanding)
 
     sampler = cocotb.start_soon(sample_outstanding())
+    first_read = len(bench.dram.reads)
     await run_read(bench, frame)
     sampler.cancel()
+
+    # Streams taken together free room together, so the stream furthest behind can always go
+    # first; it may only be passed while it sizes its next burst, so no stream gets more than
+    # two bursts ahead of another
+    requested = {name: 0 for name in frame.used()}
+    spread = 0
+    for burst in bench.dram.reads[first_read:]:
+        requested[region_of(burst.address)] += burst.beats
+        spread = max(spread, max(requested.values()) - min(requested.values()))
+    dut._log.info("streams at most %d beats apart in beats requested", spread)
+    if spread > 2 * 16:
+        bench.fail(f"streams {spread} beats apart in beats requested, more than two bursts")
     pixels = frame.width * frame.height
     span = bench.last_take - bench.first_take + 1
     rate = pixels / span

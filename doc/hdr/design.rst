@@ -284,7 +284,9 @@ Read bursts
 Each stream walks its rows from its base, adding the stride once per row, and
 splits each row of ``ceil(W / 8)`` beats into bursts of at most 16 beats that
 end at a 4 KiB boundary and at the row end. The size of a stream's next burst
-is computed in the cycle after each burst, from registers.
+is computed in the cycle after each burst and its room check in the cycle
+after that, both from registers, so one stream requests at most every third
+cycle.
 
 A stream may request a burst only when its buffer can hold every beat of it.
 The read side keeps a count for each stream of the beats requested and not

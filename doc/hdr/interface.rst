@@ -509,8 +509,10 @@ Statistics
 
 The histogram, the counts and the pixel count of the record are gathered
 over the whole frame as described in `Pixel formats in memory`_. The record
-is written after the last output row and only for a frame that completes.
-A frame that ends in an error or an abort writes no record.
+is written after the last output row, in two bursts of 16 beats and 1 beat.
+A frame that ends in an error or an abort before its record's first burst is
+issued writes no record. Record bursts that are already issued complete, so
+an error or abort after that point can leave the record partly written.
 
 Model check tolerance
 ~~~~~~~~~~~~~~~~~~~~~
@@ -616,7 +618,9 @@ Errors, abort and halt
      - The frame is torn down as for an error, without ``ERR_STATUS`` or
        ``FRAME_ERROR``. Then the queue is emptied and
        ``INT_STATUS.ABORT_DONE`` is set. ``STATUS.ABORTING`` is set from the
-       write until then.
+       write until then. An error response that arrives during the teardown
+       is captured and reported as for an error in the cycle of the abort
+       (see `Requests that meet`_).
    * - ``CTRL.ABORT`` while idle or halted
      - The queue is emptied, ``HALTED`` is cleared and ``ABORT_DONE`` is set.
    * - Refused push

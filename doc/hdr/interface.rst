@@ -608,7 +608,8 @@ Errors, abort and halt
        write burst is issued. The first error is captured in ``ERR_STATUS``.
        When every outstanding burst has its last beat or response,
        ``INT_STATUS.FRAME_ERROR`` and ``STATUS.HALTED`` are set. No
-       statistics record is written, and the queued frames are kept.
+       further record burst is issued (see `Statistics`_), and the queued
+       frames are kept.
    * - ``CTRL.RESUME`` while halted
      - ``HALTED`` is cleared and the next queued frame, if any, starts. Its
        reference can be the failed frame's partly written output, so abort

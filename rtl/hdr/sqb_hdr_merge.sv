@@ -18,6 +18,13 @@ module sqb_hdr_merge
   localparam int unsigned STAGE_LATENCY = 8;
   localparam int unsigned LATENCY = 1 + 2 * STAGE_LATENCY;
 
+  cfa_e frame_cfa;
+  logic [1:0] frame_exposures;
+  logic [1:0][RATIO_W-1:0] frame_ratio;
+  logic [3:0][PIX_W-1:0] frame_black;
+  logic [PIX_W-1:0] frame_sat_level;
+  logic [PIX_W-1:0] frame_dark_level;
+
   logic live;
   logic [1:0] channel;
   logic [PIX_W-1:0] black;
@@ -36,14 +43,27 @@ module sqb_hdr_merge
   pos_t pos_pipe[LATENCY];
   logic [LATENCY-1:0][PIX_W-1:0] reference_pipe;
 
+  // Copy the frame settings
+  // The ratios feed the multiplies, so they are taken from local flops and not from frame
+  // control's wide fanout. The copy follows cfg.frame one cycle late, which holds because
+  // cfg.frame is steady while a frame runs and no slot comes in the cycle of cfg.start.
+  always_ff @(posedge clk) begin
+    frame_cfa <= cfg.frame.cfa;
+    frame_exposures <= cfg.frame.exposures;
+    frame_ratio <= cfg.frame.ratio;
+    frame_black <= cfg.frame.globals.black;
+    frame_sat_level <= cfg.frame.globals.sat_level;
+    frame_dark_level <= cfg.frame.globals.dark_level;
+  end
+
   // Select the black level of the pixel's channel
   assign live = slot.valid && !slot.pos.flush;
-  assign channel = cfa_channel(cfg.frame.cfa, slot.pos.x[0], slot.pos.y[0]);
-  assign black = cfg.frame.globals.black[channel];
+  assign channel = cfa_channel(frame_cfa, slot.pos.x[0], slot.pos.y[0]);
+  assign black = frame_black[channel];
 
   // Pick the shortest exposure used
   always_comb begin
-    case (cfg.frame.exposures)
+    case (frame_exposures)
       2'd2: shortest = slot.sample[STREAM_E1];
       2'd3: shortest = slot.sample[STREAM_E2];
       default: shortest = slot.sample[STREAM_E0];
@@ -65,7 +85,7 @@ module sqb_hdr_merge
   // Only the longer exposure of a stage needs its flag
   always_ff @(posedge clk) begin
     for (int e = 0; e < EXPOSURES - 1; e++) begin
-      saturated[e] <= live && (slot.sample[e] >= cfg.frame.globals.sat_level);
+      saturated[e] <= live && (slot.sample[e] >= frame_sat_level);
     end
   end
 
@@ -85,8 +105,8 @@ module sqb_hdr_merge
       count.dark <= 1'b0;
     end else begin
       count.valid <= live;
-      count.saturated <= live && (slot.sample[STREAM_E0] >= cfg.frame.globals.sat_level);
-      count.dark <= live && (shortest <= cfg.frame.globals.dark_level);
+      count.saturated <= live && (slot.sample[STREAM_E0] >= frame_sat_level);
+      count.dark <= live && (shortest <= frame_dark_level);
     end
   end
 
@@ -94,8 +114,8 @@ module sqb_hdr_merge
   sqb_hdr_merge_stage u_first (
       .clk             (clk),
       .rst_n           (rst_n),
-      .enable          (cfg.frame.exposures >= 2'd2),
-      .shorter_ratio   (cfg.frame.ratio[0]),
+      .enable          (frame_exposures >= 2'd2),
+      .shorter_ratio   (frame_ratio[0]),
       .longer_ratio    (RATIO_W'(RATIO_ONE)),
       .weight_knots    (curve.weight),
       .ghost_knots     (curve.ghost),
@@ -119,9 +139,9 @@ module sqb_hdr_merge
   sqb_hdr_merge_stage u_second (
       .clk             (clk),
       .rst_n           (rst_n),
-      .enable          (cfg.frame.exposures == 2'd3),
-      .shorter_ratio   (cfg.frame.ratio[1]),
-      .longer_ratio    (cfg.frame.ratio[0]),
+      .enable          (frame_exposures == 2'd3),
+      .shorter_ratio   (frame_ratio[1]),
+      .longer_ratio    (frame_ratio[0]),
       .weight_knots    (curve.weight),
       .ghost_knots     (curve.ghost),
       .in_valid        (first_valid),

@@ -21,10 +21,17 @@ module sqb_hdr_merge_stage
   localparam int unsigned LATENCY = 8;
   localparam int unsigned CURVE_INDEX_W = $clog2(MERGE_KNOTS);
   localparam int unsigned CURVE_FRAC_W = PIX_W - $clog2(MERGE_KNOTS - 1);
-  localparam int unsigned SATURATED_DELAY = 5;
-  localparam int unsigned SCALED_PRODUCT_W = PIX_W + RATIO_W;
+  localparam int unsigned SATURATED_DELAY = 6;
+  localparam int unsigned RATIO_PART_W = RATIO_W / 2;
+  localparam int unsigned SCALED_PART_W = PIX_W + RATIO_PART_W;
+  localparam int unsigned SCALED_SUM_W = SCALED_PART_W + RATIO_PART_W + 1;
+  localparam int unsigned GHOST_PART_W = GHOST_W + RATIO_PART_W;
   localparam int unsigned DIFF_W = LIN_W + 1;
+  localparam int unsigned DIFF_LOW_W = 8;
+  localparam int unsigned DIFF_HIGH_W = DIFF_W - DIFF_LOW_W;
   localparam int unsigned THRESHOLD_W = GHOST_W + RATIO_W;
+  localparam int unsigned WEIGHTED_HIGH_W = WEIGHT_W + 1 + DIFF_HIGH_W;
+  localparam int unsigned WEIGHTED_LOW_W = WEIGHT_W + DIFF_LOW_W;
   localparam int unsigned WEIGHTED_W = WEIGHT_W + 1 + DIFF_W;
   localparam int unsigned SUM_W = LIN_W + 8 + 3;
   localparam logic [7:0] HALF = 8'd128;
@@ -36,8 +43,10 @@ module sqb_hdr_merge_stage
   logic [WEIGHT_W-1:0] weight_value;
   logic [GHOST_W-1:0] ghost_value;
 
-  logic [SCALED_PRODUCT_W-1:0] scaled_product;
+  logic [SCALED_PART_W-1:0] scaled_high;
+  logic [SCALED_PART_W-1:0] scaled_low;
   logic [LIN_W-1:0] product_longer;
+  logic [SCALED_SUM_W-1:0] scaled_sum;
   logic [LIN_W-1:0] scaled;
   logic [LIN_W-1:0] scaled_longer;
   logic [LIN_W-1:0] diff_scaled;
@@ -45,19 +54,23 @@ module sqb_hdr_merge_stage
   logic [LIN_W-1:0] magnitude_scaled;
   logic signed [DIFF_W-1:0] magnitude_diff;
   logic [LIN_W-1:0] magnitude;
-  logic [LIN_W-1:0] threshold_scaled;
-  logic signed [DIFF_W-1:0] threshold_diff;
-  logic [LIN_W-1:0] threshold_magnitude;
+  logic [GHOST_PART_W-1:0] ghost_high;
+  logic [GHOST_PART_W-1:0] ghost_low;
+  logic signed [WEIGHTED_HIGH_W-1:0] curve_high;
+  logic [WEIGHTED_LOW_W-1:0] curve_low;
+  logic [LIN_W-1:0] partial_magnitude;
+  logic signed [DIFF_W-1:0] partial_diff;
+  logic [LIN_W-1:0] partial_scaled;
   logic [THRESHOLD_W-1:0] threshold;
-  logic [WEIGHT_W-1:0] threshold_weight;
-  logic [LIN_W-1:0] weight_scaled;
-  logic signed [DIFF_W-1:0] weight_diff;
-  logic [WEIGHT_W-1:0] weight;
-  logic [LIN_W-1:0] product_scaled;
+  logic signed [WEIGHTED_W-1:0] curve_weighted;
+  logic [LIN_W-1:0] threshold_magnitude;
+  logic signed [DIFF_W-1:0] threshold_diff;
+  logic [LIN_W-1:0] threshold_scaled;
+  logic ghost_hit;
   logic signed [WEIGHTED_W-1:0] weighted;
+  logic [LIN_W-1:0] product_scaled;
   logic signed [SUM_W-1:0] sum;
   logic [SATURATED_DELAY-1:0] saturated_pipe;
-  logic ghost_hit;
 
   // Carry valid
   always_ff @(posedge clk) begin
@@ -103,15 +116,19 @@ module sqb_hdr_merge_stage
       .value   (ghost_value)
   );
 
-  // Scale the shorter sample by its ratio
+  // Scale the shorter sample by each byte of its ratio
   always_ff @(posedge clk) begin
-    scaled_product <= shorter_sample * shorter_ratio;
+    scaled_high <= shorter_sample * shorter_ratio[RATIO_W-1:RATIO_PART_W];
+    scaled_low <= shorter_sample * shorter_ratio[RATIO_PART_W-1:0];
     product_longer <= longer;
   end
 
-  // Round to E0 units
+  // Join the bytes and round to E0 units
+  // The high product sits above the half, so joining and rounding take one adder.
+  assign scaled_sum = SCALED_SUM_W'({scaled_high, HALF}) + SCALED_SUM_W'(scaled_low);
+
   always_ff @(posedge clk) begin
-    scaled <= LIN_W'(((SCALED_PRODUCT_W + 1)'(scaled_product) + (SCALED_PRODUCT_W + 1)'(HALF)) >> 8);
+    scaled <= scaled_sum[8+:LIN_W];
     scaled_longer <= product_longer;
   end
 
@@ -128,37 +145,47 @@ module sqb_hdr_merge_stage
     magnitude_scaled <= diff_scaled;
   end
 
-  // Scale the ghost threshold by the longer ratio
+  // Multiply the ghost curve by each byte of the longer ratio
   always_ff @(posedge clk) begin
-    threshold <= ghost_value * longer_ratio;
-    threshold_weight <= weight_value;
-    threshold_magnitude <= magnitude;
-    threshold_diff <= magnitude_diff;
-    threshold_scaled <= magnitude_scaled;
+    ghost_high <= ghost_value * longer_ratio[RATIO_W-1:RATIO_PART_W];
+    ghost_low  <= ghost_value * longer_ratio[RATIO_PART_W-1:0];
   end
 
-  // Pick the weight by the rules in order
+  // Multiply the difference by the curve weight in two parts
+  // The curve product is formed before the rules pick the weight, so that the pick selects a
+  // finished product. The other two outcomes, 0 and 256, need no multiply.
+  always_ff @(posedge clk) begin
+    curve_high <= $signed({1'b0, weight_value}) * $signed(magnitude_diff[DIFF_W-1:DIFF_LOW_W]);
+    curve_low <= weight_value * magnitude_diff[DIFF_LOW_W-1:0];
+    partial_magnitude <= magnitude;
+    partial_diff <= magnitude_diff;
+    partial_scaled <= magnitude_scaled;
+  end
+
+  // Join the parts of both products
+  always_ff @(posedge clk) begin
+    threshold <= {ghost_high, 8'd0} + THRESHOLD_W'(ghost_low);
+    curve_weighted <= $signed({curve_high, 8'd0}) + $signed(WEIGHTED_W'(curve_low));
+    threshold_magnitude <= partial_magnitude;
+    threshold_diff <= partial_diff;
+    threshold_scaled <= partial_scaled;
+  end
+
+  // Pick the weighted difference by the rules in order
   // A stage that is not used takes weight one, which returns the longer value exactly.
   assign ghost_hit = {threshold_magnitude, 8'd0} > (LIN_W + 8)'(threshold);
 
   always_ff @(posedge clk) begin
     if (!enable) begin
-      weight <= WEIGHT_W'(WEIGHT_ONE);
+      weighted <= $signed({threshold_diff, 8'd0});
     end else if (saturated_pipe[SATURATED_DELAY-1]) begin
-      weight <= '0;
+      weighted <= '0;
     end else if (ghost_hit) begin
-      weight <= WEIGHT_W'(WEIGHT_ONE);
+      weighted <= $signed({threshold_diff, 8'd0});
     end else begin
-      weight <= threshold_weight;
+      weighted <= curve_weighted;
     end
-    weight_diff   <= threshold_diff;
-    weight_scaled <= threshold_scaled;
-  end
-
-  // Weight the difference
-  always_ff @(posedge clk) begin
-    weighted <= $signed({1'b0, weight}) * weight_diff;
-    product_scaled <= weight_scaled;
+    product_scaled <= threshold_scaled;
   end
 
   // Round and add the scaled shorter value

@@ -46,7 +46,6 @@ module sqb_hdr_merge_stage
   logic [SCALED_PART_W-1:0] scaled_high;
   logic [SCALED_PART_W-1:0] scaled_low;
   logic [LIN_W-1:0] product_longer;
-  logic [SCALED_SUM_W-1:0] scaled_sum;
   logic [LIN_W-1:0] scaled;
   logic [LIN_W-1:0] scaled_longer;
   logic [LIN_W-1:0] diff_scaled;
@@ -125,10 +124,8 @@ module sqb_hdr_merge_stage
 
   // Join the bytes and round to E0 units
   // The high product sits above the half, so joining and rounding take one adder.
-  assign scaled_sum = SCALED_SUM_W'({scaled_high, HALF}) + SCALED_SUM_W'(scaled_low);
-
   always_ff @(posedge clk) begin
-    scaled <= scaled_sum[8+:LIN_W];
+    scaled <= LIN_W'((SCALED_SUM_W'({scaled_high, HALF}) + SCALED_SUM_W'(scaled_low)) >> 8);
     scaled_longer <= product_longer;
   end
 
@@ -177,11 +174,11 @@ module sqb_hdr_merge_stage
 
   always_ff @(posedge clk) begin
     if (!enable) begin
-      weighted <= $signed({threshold_diff, 8'd0});
+      weighted <= WEIGHTED_W'($signed({threshold_diff, 8'd0}));
     end else if (saturated_pipe[SATURATED_DELAY-1]) begin
       weighted <= '0;
     end else if (ghost_hit) begin
-      weighted <= $signed({threshold_diff, 8'd0});
+      weighted <= WEIGHTED_W'($signed({threshold_diff, 8'd0}));
     end else begin
       weighted <= curve_weighted;
     end

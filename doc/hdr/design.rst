@@ -388,6 +388,12 @@ reaches it with E1 and the E1 saturation flag through an eight-cycle delay.
 ``cfg.frame.ratio[0]`` is taken as ``E1_RATIO`` and ``cfg.frame.ratio[1]`` as
 ``E2_RATIO``.
 
+The unit works from its own copy of the frame settings it uses (CFA phase,
+exposure count, both ratios, black levels, saturation and dark levels), which
+follows ``cfg.frame`` one cycle late. Every multiply therefore starts at a
+register of the unit. The copy is correct because ``cfg.frame`` holds still
+while a frame runs and no slot arrives in the cycle of ``cfg.start``.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 50 40
@@ -396,10 +402,11 @@ reaches it with E1 and the E1 saturation flag through an eight-cycle delay.
      - Work in a merge stage
      - Result width
    * - 1
-     - ``v_s * r_s``, and the weight and ghost knots of ``v_l`` registered
-     - 28 bits
+     - ``v_s`` times each byte of ``r_s``, and the weight and ghost knots of
+       ``v_l`` registered
+     - 20 bits each
    * - 2
-     - ``S``, rounded, and the step between the knots
+     - ``S``, joined and rounded, and the step between the knots
      - 20 bits
    * - 3
      - ``D = L - S``, and the step times the fraction
@@ -408,23 +415,32 @@ reaches it with E1 and the E1 saturation flag through an eight-cycle delay.
      - ``|D|``, and both curve values rounded
      - 20 bits
    * - 5
-     - ``ghost(v_l) * r_l``
-     - 28 bits
+     - ``ghost(v_l)`` times each byte of ``r_l``, and ``weight(v_l) * D`` in
+       two parts
+     - 20 bits each, 23 and 17 bits
    * - 6
-     - weight by the rules in order
-     - 9 bits
+     - ``ghost(v_l) * r_l`` and ``weight(v_l) * D``, each joined
+     - 28 bits, 31 bits signed
    * - 7
-     - ``w * D``
+     - ``w * D``, picked by the rules in order
      - 31 bits, signed
    * - 8
      - ``M``, rounded
      - 20 bits
 
-The rounding adds are folded into the adds that follow them. ``M`` is
-formed as ``({S, 0x80} + w * D) >>> 8``, which equals ``S + ((w * D + 128)
->> 8)`` because the low byte of ``S << 8`` is zero. The curve interpolation
-(``sqb_hdr_interp``, shared with the tone unit) adds the step product to
-``{k[i], 0x80}`` in the same way.
+Every multiply is at most 12 by 8 bits, or 10 by 13 bits for the high part of
+the weight product, and no path passes through two. The high part of
+``weight(v_l) * D`` takes the upper 13 bits of ``D``, signed, and the low part
+its lower 8 bits, unsigned. The product with the curve weight is formed before
+the rules run, because the other two outcomes (``w = 0`` and ``w = 256``) need
+no multiply, so the rules only select a finished product.
+
+The rounding adds are folded into the adds that follow them. ``S`` is formed
+as ``({v_s * r_s[15:8], 0x80} + v_s * r_s[7:0]) >> 8``, so joining the two
+bytes and rounding take one adder. ``M`` is formed as ``({S, 0x80} + w * D)
+>>> 8``, which equals ``S + ((w * D + 128) >> 8)`` because the low byte of
+``S << 8`` is zero. The curve interpolation (``sqb_hdr_interp``, shared with
+the tone unit) adds the step product to ``{k[i], 0x80}`` in the same way.
 
 A stage whose exposure is not used forces ``w = 256``, which returns ``L``
 exactly, so both stages always run and the latency does not depend on the

@@ -94,6 +94,7 @@ module sqb_hdr_ctrl
 
   // Issue one slot when its pixels and its credit are there
   assign slot_flush = flush_column || flush_row;
+  // A slot starts an output beat at x mod 8 = 2 from row 2 on, which is (x - 2) mod 8 = 0 for x >= 2
   assign needs_credit = (column[2:0] == 3'd2) && (row[Y_W-1:1] != '0);
   assign credit_free = credits != '0;
   assign px_ready = &(px_valid | ~used);
@@ -101,7 +102,8 @@ module sqb_hdr_ctrl
   assign credit_take = issue && needs_credit;
   assign px_take = used & {READ_STREAMS{issue && !slot_flush}};
 
-  // Step the raster, two flush columns a row and two flush rows a frame
+  // Step the raster, two flush columns a row and two flush rows a frame. Width and height are
+  // even, so the second flush column and row are the odd ones.
   assign last_column = flush_column && column[0];
   assign last_row = flush_row && row[0];
   assign column_next = column + X_W'(1'b1);
@@ -310,7 +312,8 @@ module sqb_hdr_ctrl
     end
   end
 
-  // Hold aborting from the request through the abort-done pulse
+  // Hold aborting from the request through the abort-done pulse, so that no frame is taken in the
+  // cycle in which the host port empties the queue
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ctl.aborting <= 1'b0;

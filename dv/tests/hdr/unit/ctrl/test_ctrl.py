@@ -1,6 +1,7 @@
 """Frame control unit tests: slot sequence, credits, completion, teardown and counters"""
 
 import heapq
+import os
 import random
 
 import cocotb
@@ -20,6 +21,7 @@ SLVERR = 2
 DECERR = 3
 PIXEL_MASK = 0xFFF
 WATCHDOG = 100_000
+MAX_WIDTH = int(os.environ.get("SQB_HDR_MAX_WIDTH", "2048"))
 
 # Queue entry layout, first field in the most significant bits
 FRAME_FIELDS = (("width", 13), ("height", 13), ("cfa", 2), ("exposures", 2), ("ref_enable", 1),
@@ -72,6 +74,8 @@ class Run:
         self.aborted = False
         self.done_scheduled = False
         self.wr_done_cycle = None
+        self.first_slot = None
+        self.last_slot = None
 
     def next_slot(self):
         return self.slots[self.issued] if self.issued < len(self.slots) else None
@@ -99,6 +103,7 @@ class Bench:
         self.idle_delay = (0, 40)
         self.enable = 1
         self.abort_with_done = False
+        self.reset_cycles = 0
         # Model state of this cycle
         self.state = "idle"
         self.halted = 0
@@ -186,11 +191,56 @@ class Bench:
         while True:
             await FallingEdge(self.dut.clk)
             self.cycle += 1
-            self.drive()
-            await ReadOnly()
-            self.observe()
+            if self.reset_cycles:
+                self.drive_reset()
+                await ReadOnly()
+                self.observe_reset()
+            else:
+                self.drive()
+                await ReadOnly()
+                self.observe()
             tick, self.tick = self.tick, Event()
             tick.set()
+
+    def drive_reset(self):
+        """Hold reset with the DMA sides and requests quiet, as the whole block resets together"""
+        dut = self.dut
+        self.reset_first = int(dut.rst_n.value) == 1
+        self.reset_cycles -= 1
+        dut.rst_n.value = 0 if self.reset_cycles else 1
+        for name in ("queue_valid", "abort", "resume", "px_valid", "rd_error", "wr_error",
+                     "wr_credit", "wr_done"):
+            getattr(dut, name).value = 0
+        dut.rd_idle.value = 1
+        dut.wr_idle.value = 1
+        self.requests = {}
+
+    def observe_reset(self):
+        """Every state machine idle and no pulse while reset is held and after it"""
+        cycle = self.cycle
+        for name in () if self.reset_first else ("slot_valid", "busy", "halted", "aborting", "done", "error", "abort_done",
+                     "cfg_start", "rd_start", "wr_start", "rd_stop", "wr_stop", "px_take"):
+            assert self.read(name) == 0, f"cycle {cycle}: {name} set in reset"
+        if self.run is not None and self.run.end is None:
+            self.run.end = cycle
+            self.run.pulses = {"reset"}
+        self.run = None
+        self.state = "idle"
+        self.state_next = "idle"
+        self.halted = 0
+        self.aborting = 0
+        self.expect_end = (0, set())
+        self.expect_issue = 0
+        self.take_cycle = None
+        self.rd_idle = 1
+        self.wr_idle = 1
+        self.rd_idle_at = None
+        self.wr_idle_at = None
+        self.done_at = None
+        self.returns = []
+        self.outstanding = 0
+        self.last_issue = cycle - PIPE_DRAIN
+        self.driven = {"rd_idle": 1, "wr_idle": 1, "wr_done": 0}
 
     def drive(self):
         dut = self.dut
@@ -283,12 +333,13 @@ class Bench:
             assert not seen["rd_start"] and not seen["wr_start"], f"cycle {cycle}: stray start"
         run = self.run
 
-        # Counters: live while the frame runs, held after its end
+        # Counters: zero from reset, live while a frame runs, held after its end
+        want = [0] * len(COUNTERS)
         if run is not None:
             end = run.end if run.end is not None else cycle
             want = [end - run.start, *run.waits, run.wait_out]
-            got = [seen[name] for name in COUNTERS]
-            assert got == want, f"cycle {cycle}: counters {got}, expected {want}"
+        got = [seen[name] for name in COUNTERS]
+        assert got == want, f"cycle {cycle}: counters {got}, expected {want}"
 
         # DMA sides: busy from their start, idle again after a stop
         if seen["rd_start"]:
@@ -351,6 +402,9 @@ class Bench:
         assert samples == want, f"cycle {cycle}: slot ({x}, {y}) samples {samples}, expected {want}"
         run.issued += 1
         self.last_issue = cycle - 1
+        if run.first_slot is None:
+            run.first_slot = cycle
+        run.last_slot = cycle
         if takes_credit(x, y):
             run.beats += 1
             self.outstanding += 1
@@ -696,3 +750,44 @@ async def test_enable(dut):
     await bench.finish(2)
     assert [run.frame["frame_id"] for run in bench.runs] == [0x600, 0x601]
     check_frames(bench, bench.runs)
+
+
+@cocotb.test()
+async def test_full_rate(dut):
+    """With pixels and credits always there, one slot issues every cycle of the frame"""
+    bench = await setup(dut, seed=71)
+    bench.gap = [0.0, 0.0, 0.0, 0.0]
+    bench.credit_delay = (8, 24)
+    bench.push(bench.frame(min(640, MAX_WIDTH), 16, 3, 1, frame_id=0x700))
+    bench.push(bench.frame(MAX_WIDTH, 8, 2, 1, frame_id=0x701))
+    await bench.finish(2, limit=60_000)
+    check_frames(bench, bench.runs)
+    for run in bench.runs:
+        span = run.last_slot - run.first_slot + 1
+        assert span == len(run.slots), f"{len(run.slots)} slots took {span} cycles"
+        assert run.waits == [0, 0, 0, 0] and run.wait_out == 0
+        width = run.frame["width"]
+        height = run.frame["height"]
+        dut._log.info("%dx%d: %d slots in %d cycles, first slot %d cycles after start, "
+                      "%.3f output pixels a cycle from start to done", width, height,
+                      len(run.slots), span, run.first_slot - run.start,
+                      width * height / (run.end - run.start))
+
+
+@cocotb.test()
+async def test_reset_mid_frame(dut):
+    """Reset with a frame running and credits held, then a clean frame"""
+    bench = await setup(dut, seed=83)
+    bench.credit_delay = (200, 300)
+    bench.push(bench.frame(64, 12, 3, 1, frame_id=0x800))
+    bench.push(bench.frame(32, 8, 2, 0, frame_id=0x801))
+    await bench.until(lambda: bench.run is not None and bench.run.issued >= 400, "slot 400")
+    bench.queue.clear()
+    bench.reset_cycles = 4
+    await bench.until(lambda: bench.reset_cycles == 0, "reset release")
+    await bench.cycles(3)
+    assert bench.runs[0].pulses == {"reset"}
+    bench.credit_delay = (4, 40)
+    bench.push(bench.frame(32, 8, 2, 0, frame_id=0x802))
+    await bench.finish(2)
+    check_frames(bench, bench.runs[1:])

@@ -116,7 +116,9 @@ lets the frame complete, and ``ctl.done`` and ``ctl.abort_done`` pulse
 together. ``ctl.aborting`` is high from the cycle after the request through
 the ``ctl.abort_done`` pulse, so no frame is taken in the cycle in which the
 host port empties the queue. ``ctl.resume`` clears the halt in the next
-cycle. Abort and resume together act as an abort.
+cycle. Abort and resume together act as an abort. Frame control takes
+``ctl.abort`` and ``ctl.resume`` as one-cycle pulses, and the host port
+empties the queue at the end of the ``ctl.abort_done`` cycle.
 
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~

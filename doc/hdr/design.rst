@@ -107,8 +107,9 @@ next cycle:
      - ``ctl.error`` and ``ctl.abort_done``
      - clear
 
-``ctl.error_stream``, ``ctl.error_resp`` and ``ctl.error_id`` hold the
-captured error from the ``ctl.error`` pulse until the next error.
+An error that arrives during an abort teardown is captured in the same way.
+``ctl.error_stream``, ``ctl.error_resp`` and ``ctl.error_id`` are valid with
+the ``ctl.error`` pulse and hold until the next frame captures an error.
 
 An abort while idle or halted pulses ``ctl.abort_done`` in the next cycle
 and clears the halt. An abort in the cycle in which the frame completes
@@ -127,7 +128,8 @@ The counters are cleared at the take and count while the frame runs or is
 torn down. ``PERF_CYCLES`` thus equals the cycles from ``cfg.start`` to the
 end pulse. A wait counter counts a cycle in Run in which slots remain and the
 next slot cannot issue for its reason: a pixel slot for each used stream
-without a pixel, and a slot that starts a beat for a missing credit. Both kinds can count in one cycle.
+without a pixel, and a slot that starts a beat for a missing credit. Both
+kinds can count in one cycle.
 
 DMA
 ---

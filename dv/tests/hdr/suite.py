@@ -48,8 +48,8 @@ HDR_SUITE = [
     dict(unit("ctrl", "sqb_hdr_ctrl_tb"), filelists=["dv/tests/hdr/unit/ctrl/ctrl_tb.f"]),
     dict(unit("ctrl", "sqb_hdr_ctrl_tb"), name="hdr_ctrl_narrow",
          filelists=["dv/tests/hdr/unit/ctrl/ctrl_tb.f"], defines=["SQB_HDR_MAX_WIDTH=256"],
-         env=["SQB_HDR_MAX_WIDTH=256",
-              "COCOTB_TEST_FILTER=test_frame_sizes|test_credit_gating|test_full_rate|test_abort"]),
+         env=["SQB_HDR_MAX_WIDTH=256", "COCOTB_TEST_FILTER=test_frame_sizes|test_credit_gating|"
+              "test_full_rate|test_abort|test_random"]),
     {
         "name": "hdr_model",
         "block": "hdr",

@@ -348,6 +348,8 @@ class Bench:
             self.wr_idle = 0
         if seen["rd_stop"] and self.rd_idle_at is None and not self.rd_idle:
             self.rd_idle_at = cycle + self.rng.randint(*self.idle_delay)
+        if seen["wr_stop"]:
+            self.done_at = None
         if seen["wr_stop"] and self.wr_idle_at is None and not self.wr_idle:
             self.wr_idle_at = cycle + self.rng.randint(*self.idle_delay)
             self.returns = []
@@ -791,3 +793,63 @@ async def test_reset_mid_frame(dut):
     bench.push(bench.frame(32, 8, 2, 0, frame_id=0x802))
     await bench.finish(2)
     check_frames(bench, bench.runs[1:])
+
+
+@cocotb.test()
+async def test_random(dut):
+    """Random frames with errors, aborts, resumes and enable changes at random times"""
+    bench = await setup(dut, seed=97)
+    rng = random.Random(1234)
+    frames = 50
+    pushed = 0
+    events = {}
+    while True:
+        await bench.cycles(1)
+        if pushed < frames and len(bench.queue) < 2 and rng.random() < 0.05:
+            bench.push(bench.frame(2 * rng.randint(8, 40), 2 * rng.randint(4, 8), rng.randint(1, 3),
+                                   rng.randint(0, 1)))
+            pushed += 1
+            bench.gap = [rng.choice((0.0, 0.1, 0.4)) for _ in range(4)]
+            bench.credit_delay = rng.choice(((2, 10), (4, 60), (100, 400)))
+        if pushed >= frames and not bench.queue and bench.state == "idle" and not bench.halted:
+            break
+        roll = rng.random()
+        if bench.state == "run" and roll < 0.0004:
+            kind = rng.choice(("rd", "wr", "abort", "both", "abort_error"))
+            if kind in ("rd", "both", "abort_error"):
+                bench.request(rd_error=1, rd_error_stream=rng.randint(0, 3),
+                              rd_error_resp=rng.choice((SLVERR, DECERR)))
+            if kind in ("wr", "both"):
+                bench.request(wr_error=1, wr_error_stream=rng.choice((STREAM_OUT, STREAM_STATS)),
+                              wr_error_resp=rng.choice((SLVERR, DECERR)))
+            if kind in ("abort", "abort_error"):
+                bench.request(abort=1)
+            events[kind] = events.get(kind, 0) + 1
+        elif bench.state == "run" and roll < 0.0006 and not bench.abort_with_done:
+            bench.abort_with_done = True
+            events["abort_at_done"] = events.get("abort_at_done", 0) + 1
+        elif bench.state == "teardown" and roll < 0.004:
+            bench.request(abort=1)
+            events["teardown_abort"] = events.get("teardown_abort", 0) + 1
+        elif bench.halted and roll < 0.01:
+            kind = rng.choice(("resume", "abort", "abort_resume"))
+            bench.request(**{"resume": int("resume" in kind), "abort": int("abort" in kind)})
+            events[kind] = events.get(kind, 0) + 1
+        elif bench.state == "idle" and roll < 0.001:
+            bench.request(abort=1)
+            events["idle_abort"] = events.get("idle_abort", 0) + 1
+        elif roll > 0.999:
+            bench.enable ^= 1
+            events["enable"] = events.get("enable", 0) + 1
+        if not bench.enable and rng.random() < 0.01:
+            bench.enable = 1
+    await bench.cycles(PIPE_DRAIN * 2)
+    ends = {}
+    for run in bench.runs:
+        key = " and ".join(sorted(run.pulses))
+        ends[key] = ends.get(key, 0) + 1
+    dut._log.info("%d frames ran in %d cycles, ends %s, events %s", len(bench.runs), bench.cycle,
+                  ends, events)
+    for kind in ("done", "error", "abort_done", "abort_done and error", "abort_done and done"):
+        assert ends.get(kind, 0) > 0, f"no frame ended with {kind}"
+    assert ends["done"] >= len(bench.runs) // 2, "fewer than half the frames completed"

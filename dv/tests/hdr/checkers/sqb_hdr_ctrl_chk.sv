@@ -128,6 +128,22 @@ module sqb_hdr_ctrl_chk
   a_frame_slots :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> slots == frame_slots);
 
+  // Teardown holds the stops and issues nothing after its first cycle
+  a_stop_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_stop && busy) |=> rd_stop || !busy);
+  a_stop_both :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_stop == wr_stop);
+  a_stop_no_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_stop && $past(rd_stop)) |-> !slot_valid);
+
+  // One pulse at each frame end, and a frame that stays put while it runs
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
+  a_error_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) error |=> !error);
+  a_frame_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (busy && $past(busy)) |-> $stable(frame));
+
   // State consistency
   a_busy_run :
   assert property (@(posedge clk) disable iff (!rst_n) (busy == run_valid) && (busy == cfg_active));

@@ -13,6 +13,105 @@ types of ``sqb_hdr_pkg``.
 Host port
 ---------
 
+The host port is two modules. ``sqb_hdr_regs`` holds the AXI4-Lite slave,
+every register of the specification's map, the push checks, the two-entry
+frame queue and the interrupt logic. ``sqb_hdr_curves`` holds both curve
+banks in flops (2,288 bits a bank) and drives the ``curve`` interface with the
+bank that ``cfg.frame.bank`` names. The curve storage has no reset, and only
+the request and read pipeline flags of ``sqb_hdr_curves`` are reset.
+
+Register pipeline
+~~~~~~~~~~~~~~~~~
+
+The slave takes one write and one read at a time. Address and data are
+accepted in either order and held until the response completes, so
+``awready``, ``wready`` and ``arready`` are low while an access of their
+channel is open. The decode of the address is registered before the access
+takes effect, and the read data is registered from the read mux.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Access
+     - Cycles from the last address or data handshake to the response
+   * - Register write, curve write
+     - 3 (hold, decode, commit)
+   * - Register read
+     - 3 (hold, decode, select)
+   * - Curve read
+     - 6 (hold, decode, request, three cycles in the curves)
+
+A write and a read are independent, so a write may commit while a read waits
+for its curve data. Writes have priority on ``table_bus``, and a curve read
+waits one cycle when both meet.
+
+Push and queue
+~~~~~~~~~~~~~~
+
+The six frame checks (width to stride) are evaluated on the staging
+registers every cycle and registered. Only the full check and the priority
+of the registered results are evaluated at the push. A push commits at least
+three cycles after the last staging write, so the registered results always
+belong to the staged frame. An accepted push copies the frame registers and
+the global settings into the queue entry in its commit cycle.
+
+The queue holds two ``frame_t`` entries in flops, with the oldest at
+``entry[0]``. ``queue.valid`` is high while the level is not 0, and
+``queue.frame`` is ``entry[0]``, which is undefined while ``queue.valid`` is
+low. A take (``queue.valid && queue.ready``) and a push in one cycle see the
+level before the take.
+
+Frame control interface
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The host port relies on frame control for these rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Rule
+   * - ``ctl.run_valid``, ``ctl.run_bank``
+     - High, with the frame's bank, from the cycle after the take until the
+       frame completes or its teardown ends. The bank guard covers a queued
+       frame up to and including the cycle of its take, so a gap after the
+       take would let a curve write into the bank of a starting frame.
+   * - ``ctl.done``, ``ctl.done_id``
+     - One-cycle pulse at completion. It sets ``FRAME_DONE`` and updates
+       ``DONE_STATUS`` in the same cycle.
+   * - ``ctl.error``, ``ctl.error_stream``, ``ctl.error_resp``,
+       ``ctl.error_id``
+     - One-cycle pulse when the error teardown ends, with the first error's
+       stream, response and frame id. ``ERR_STATUS`` is captured and
+       ``FRAME_ERROR`` is set in that cycle, so ``ERR_STATUS`` changes only
+       at the end of the teardown.
+   * - ``ctl.abort_done``
+     - One-cycle pulse. It empties the queue, including a frame pushed in
+       the same cycle, and sets ``ABORT_DONE``.
+   * - ``ctl.abort``, ``ctl.resume``
+     - One-cycle pulses in the cycle after the ``CTRL`` write commits.
+       ``resume`` is not raised when the same write sets ``ABORT``.
+   * - ``ctl.perf_*``
+     - Read live when a counter register is read.
+
+Curve banks
+~~~~~~~~~~~
+
+``table_bus`` carries one request a cycle, with no back-pressure. The
+register block sends only listed offsets, and only writes into a bank that no
+running or queued frame names, so ``sqb_hdr_curves`` decodes without checks.
+A write lands one cycle after its request. A read returns ``rsp_valid`` with
+the formatted word three cycles after its request, and writes return no
+response. Weight and motion knots are clamped on the write from their field
+bits (``[8:0]`` to 256, ``[6:0]`` to 64), and bits outside the fields are
+dropped.
+
+``cfg.frame.bank`` selects the bank of the ``curve`` outputs through one
+multiplexer level from the storage flops. It must be stable while a frame
+runs.
+
 Frame control
 -------------
 
@@ -134,17 +233,380 @@ kinds can count in one cycle.
 DMA
 ---
 
+The DMA is the block's only AXI4 master. The read side (``sqb_hdr_dma_rd``)
+fetches the rows of E0, E1, E2 and REF into one ``sqb_hdr_stream`` buffer
+each, and the write side (``sqb_hdr_dma_wr``) packs output pixels into beats
+and writes the output rows and the statistics record. Both sides share the
+port, with one ID, so reads return in order and writes complete in order.
+
+Buffers
+~~~~~~~
+
+Each buffer is a 64-entry register file behind ``sqb_ram_2p`` with a
+two-entry read-ahead head in flops, so a beat can leave in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 15 50
+
+   * - Buffer
+     - Entries
+     - Bits
+     - Contents
+   * - Stream (one per read stream)
+     - 64
+     - 128
+     - Beats of the stream's rows in order. The unpacker hands out one
+       12-bit pixel a cycle from the head beat.
+   * - OUT
+     - 64
+     - 144
+     - Output beats with their byte strobes, then the record's 17 beats.
+
+The unpacker steps through the eight pixels of the head beat and pops the
+beat after its last pixel, or after the row's last pixel when the width is not
+a multiple of eight, so the extra pixels of a row's last beat are dropped.
+``px.valid`` is low from a stop until the next ``rd.start``. A start drops
+the beats that a stopped frame left in the buffer before the new frame's
+first beat is shown, so ``rd.start`` needs no empty buffer.
+
+The packer places pixel x in lane ``x % 8`` of the beat under assembly, with
+bits 15:12 zero, and sets the two strobes of that lane. The beat goes to the
+OUT buffer after lane 7 or after the row's last pixel, so a partial beat
+carries the strobes of its live pixels only. After the frame's last output
+beat the buffer takes the record from the statistics unit, one beat per
+handshake.
+
+Read bursts
+~~~~~~~~~~~
+
+Each stream walks its rows from its base, adding the stride once per row, and
+splits each row of ``ceil(W / 8)`` beats into bursts of at most 16 beats that
+end at a 4 KiB boundary and at the row end. The size of a stream's next burst
+is computed in the cycle after each burst, from registers.
+
+A stream may request a burst only when its buffer can hold every beat of it.
+The read side keeps a count for each stream of the beats requested and not
+yet popped by the unpacker, and requests a burst only while this count plus
+the burst's beats is at most 64. A returning beat therefore always finds room,
+and ``m_axi_rready`` stays high.
+
+Among the streams that may request, the one with the fewest beats requested
+in the frame goes first, and ties go to the lower stream number. The order is
+compared in registers, one cycle behind the counts. A burst is issued when the
+address register is free and the tag FIFO has room. The tag FIFO holds the
+stream and length of up to eight outstanding bursts and routes each R beat to
+its stream, so at most eight reads are outstanding. At 0.5 beats per output
+pixel and about 150 cycles of latency, about 75 beats are in flight, which
+eight bursts of 16 beats cover.
+
+Write bursts
+~~~~~~~~~~~~
+
+The write side walks the output rows like a read stream (16 beats, 4 KiB, row
+end) and then the record as one row of 17 beats at ``STATS_BASE``, which
+splits into bursts of 16 and 1 beats. A burst is issued only when all of its
+beats are in the OUT buffer. A beat counts towards a burst two cycles after it
+is written, once it can reach the buffer head, so ``m_axi_wvalid`` never drops
+inside a burst. W beats follow the order of the addresses through a FIFO of
+burst lengths, and up to eight bursts may wait for their responses.
+
+Credits
+~~~~~~~
+
+``wr.credit`` pulses once for each output beat sent on W, and never for a
+record beat. Frame control starts each frame with 64 credits and takes one
+for each slot that starts an output beat. A beat under assembly and the beats
+in the buffer together never exceed 64, so the buffer cannot overflow.
+
+``wr.done`` pulses once, two cycles after the response of the frame's last
+burst (the record's second burst), and only if the frame saw no error and no
+stop.
+
+Errors and teardown
+~~~~~~~~~~~~~~~~~~~
+
+The first SLVERR or DECERR of a frame on either side pulses ``rd.error`` or
+``wr.error`` once, with the stream (E0 to REF for reads, OUT or STATS for
+writes) and the response. From that cycle the side issues no new burst, as it
+does after ``rd.stop`` or ``wr.stop``.
+
+After a stop or an error the read side keeps ``m_axi_rready`` high and drops
+every returning beat, returning its reserved room to the stream. ``rd.idle``
+is high when no read is outstanding and no beat is on its way to a buffer.
+
+The write side completes the bursts whose addresses are already out, with
+their real data, drops later pixels and record beats, and then drops the beats
+left in the OUT buffer that no burst took. No credit is returned for dropped
+beats, and no record is written. ``wr.idle`` is high when every issued burst
+has its response and the OUT buffer is empty, so it can come a few cycles
+after the last response of a stopped frame.
+
+Both sides take the frame from ``cfg.frame`` in the cycle of their start
+pulse, so ``cfg.frame`` must hold the new frame in that cycle. Pixels are
+taken and output pixels accepted from the following cycle.
+
 Merge
 -----
+
+The merge unit (``sqb_hdr_merge``) turns each slot into a 20-bit linear
+value in 17 cycles. An input stage subtracts the black level of the pixel's
+colour channel, flags saturated samples and produces the sample counts for
+the statistics unit one cycle after the slot. Two merge stages of eight
+cycles each follow, built from one module (``sqb_hdr_merge_stage``). The
+first merges E0 with E1, and the second merges that result with E2, which
+reaches it with E1 and the E1 saturation flag through an eight-cycle delay.
+``cfg.frame.ratio[0]`` is taken as ``E1_RATIO`` and ``cfg.frame.ratio[1]`` as
+``E2_RATIO``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - Cycle
+     - Work in a merge stage
+     - Result width
+   * - 1
+     - ``v_s * r_s``, and the weight and ghost knots of ``v_l`` registered
+     - 28 bits
+   * - 2
+     - ``S``, rounded, and the step between the knots
+     - 20 bits
+   * - 3
+     - ``D = L - S``, and the step times the fraction
+     - 21 bits, signed
+   * - 4
+     - ``|D|``, and both curve values rounded
+     - 20 bits
+   * - 5
+     - ``ghost(v_l) * r_l``
+     - 28 bits
+   * - 6
+     - weight by the rules in order
+     - 9 bits
+   * - 7
+     - ``w * D``
+     - 31 bits, signed
+   * - 8
+     - ``M``, rounded
+     - 20 bits
+
+The rounding adds are folded into the adds that follow them. ``M`` is
+formed as ``({S, 0x80} + w * D) >>> 8``, which equals ``S + ((w * D + 128)
+>> 8)`` because the low byte of ``S << 8`` is zero. The curve interpolation
+(``sqb_hdr_interp``, shared with the tone unit) adds the step product to
+``{k[i], 0x80}`` in the same way.
+
+A stage whose exposure is not used forces ``w = 256``, which returns ``L``
+exactly, so both stages always run and the latency does not depend on the
+exposure count. Flush slots and idle cycles enter with zero samples, so
+their linear value and reference are 0. ``lin.reference`` is the REF sample
+of the slot.
 
 Tone
 ----
 
+The tone unit (``sqb_hdr_tone``) maps the linear value to 12 bits in 5
+cycles. The first stage finds the leading one, forms the 7-bit segment index
+and the 8-bit fraction, and registers them. One barrel shift of the linear
+value by the leading-one position gives both the two segment bits and the
+fraction for every segment. The next four stages are the interpolation:
+the two knots of the segment are selected from the 74 and registered, then
+the step, the step times the fraction and the rounded sum each take one
+cycle. A flush slot gives ``current = 0``. ``tone.reference`` is
+``lin.reference`` delayed with the pixel.
+
 Window
 ------
+
+The window (``sqb_hdr_window``) turns the slot stream into the nine
+same-colour taps of the pixel two rows and two columns back. For a slot at
+(x, y) it assembles column x from rows y-4 and y-2, read from the line
+buffers, and row y from the slot itself, and shifts that column into a
+register of five columns. Only the three same-colour rows of a column are
+kept, because the two rows between them reach no tap. The difference
+``|cur - ref|`` of each of the three cells is taken as the column enters, so
+it is never stored in the line buffers. With ``REF_ENABLE`` clear, the
+reference is forced to 0 at the input.
+
+Line buffers
+~~~~~~~~~~~~
+
+The four line buffers are ``sqb_ram_1p`` arrays of ``LINE_WORDS`` words of
+192 bits, each word holding eight ``{cur, ref}`` cells (a 256x256 macro in
+the default build, a 64x256 macro in the 256-pixel build). Row y is written
+into buffer ``y mod 4``, over row y-4, whose words are read before they are
+overwritten. A slot makes at most one access to each buffer:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Slot
+     - Access
+   * - Pixel at lane 7 (``x mod 8``), or the last pixel of the row
+     - Write the gathered word ``x >> 3`` into buffer ``y mod 4``.
+   * - Lane 0, with ``x + 8 < W``
+     - Read word ``(x >> 3) + 1`` of row y-2 (from y = 2) and of row y-4
+       (from y = 4).
+   * - First flush slot of a row (x = W), up to y = H
+     - Read word 0 of row y-1 (from y = 1) and of row y-3 (from y = 3) for
+       the next row.
+
+Every access is made in the cycle after its slot, and writes never fall on
+lane 0 or a flush slot. One-port macros therefore see at most one access per
+cycle, and a read never meets a write, whatever gaps frame control leaves
+between slots. Read data waits in a next-word register until the slot at
+lane 0 of that word moves it into a shift register, which presents one cell
+per slot. Rows above the frame are never read, so a frame never sees the
+lines of the frame before it, and nothing needs clearing at ``cfg.start``.
+The cells of a partial last word past column W-1 are written but never
+selected.
+
+Mirrors
+~~~~~~~
+
+Row mirrors are applied to each column as it enters, and column mirrors to
+each output from the five columns. With cx = x-2 and cy = y-2 the centre:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Tap
+     - Normally
+     - At the edges
+   * - Top (row cy-2)
+     - row y-4
+     - row y at y = 2, row y-2 at y = 3
+   * - Bottom (row cy+2)
+     - row y
+     - row y-2 at y = H, row y-4 at y = H+1
+   * - Left (column cx-2)
+     - column x-4
+     - column x at x = 2, column x-2 at x = 3
+   * - Right (column cx+2)
+     - column x
+     - column x-2 at x = W, column x-4 at x = W+1
+
+The flush slots and flush rows carry no data of their own. Their column and
+row are only ever replaced by a mirror.
+
+Pipeline
+~~~~~~~~
+
+Counting from the cycle in which ``tone.valid`` is high:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - 0
+     - Line buffer requests, gather lane, mirror and edge flags.
+   * - 1
+     - Line buffer access.
+   * - 2
+     - Read data into the next-word registers. Cell selection and row
+       mirror.
+   * - 3
+     - Differences. The column shifts into the window.
+   * - 4
+     - Column mirror. Output registered.
+
+``win.valid`` follows ``tone.valid`` by 5 cycles for every slot at x >= 2 and
+y >= 2, with position (x-2, y-2). Slots at x < 2 or y < 2 emit nothing.
+Every stage moves only on a valid slot, so the window keeps its place when
+issue pauses. ``cfg.start`` clears the valid flags, and the bound checker
+asserts that no slot is in flight then.
 
 Denoise
 -------
 
+The denoise unit (``sqb_hdr_denoise``) computes the output pixel from the
+nine taps with the integer steps of the specification. It has no state
+besides its pipeline, and ``out.valid`` follows ``win.valid`` by 14 cycles
+with the position carried along, so an output pixel leaves 19 cycles after
+its slot enters the window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - 1
+     - Sigma and inverse sigma knots ``i`` and ``i+1`` registered (``i =
+       c >> 7``). Motion sums of three taps. Tap deltas ``t_j - c``.
+   * - 2
+     - Knot steps. Motion metric m. Tap distances ``|t_j - c|``.
+   * - 3
+     - Interpolation products (step times the 7-bit fraction).
+   * - 4
+     - Inverse sigma, rounded. Sigma numerator ``num_sigma(c)``, unrounded.
+   * - 5
+     - ``m * inv_sigma`` and ``SIGMA_K * num_sigma``, with K taken from a
+       register that copies the frame settings every cycle.
+   * - 6
+     - n saturated to 4,095. Inclusion of each tap (the centre always).
+   * - 7
+     - Motion knots registered (``i = n >> 8``). Count, and sums of three
+       included taps.
+   * - 8
+     - Motion knot step. Filter sum. Reciprocal of the count.
+   * - 9
+     - Alpha product and ``sum * RECIP[count]``.
+   * - 10
+     - alpha rounded, or 64 with ``REF_ENABLE`` clear. sf rounded.
+   * - 11
+     - ``sf - r``.
+   * - 12
+     - ``alpha * (sf - r)``.
+   * - 13
+     - ``r * 64 + 32`` added to the product in one sum.
+   * - 14
+     - Shift by 6 and clamp to 0 to 4,095. Output registered.
+
+No path through a stage passes more than one multiply or one add or
+compare of up to 32 bits. The multiplies are at most 16x16 bits, except the
+threshold product of 8x19 bits, which has fewer partial products. The
+longest path is the 16x16 product ``m * inv_sigma``. The interpolation rounding constant ``2^(F-1)``
+and the blend constant 32 sit below the shifted knot and reference values,
+so they are joined by concatenation and cost no adder. The filtered value
+sf never exceeds 4,095, because ``count * RECIP[count]`` is at most 32,770.
+While alpha is at most 64, the blend lies between r and sf, so the final
+clamp acts only on the data of empty pipeline slots, and you will find its
+two branches covered only by those.
+
 Statistics
 ----------
+
+The statistics unit (``sqb_hdr_stats``) keeps the 64 bins in flops. An
+output pixel takes two cycles to count. The first registers its bin, and
+the second reads the bin's count. The incremented count is written at the
+end of the second cycle. When the next pixel falls in the same bin, it takes
+the incremented count from the write stage instead of the histogram, which
+still holds the old one, so runs of equal bins at one pixel per cycle are
+counted exactly. The pixel count is kept in the write stage, so it always
+equals the sum of the bins. The saturated and dark counters add the count
+interface's flags directly.
+
+``cfg.start`` clears the bins, the counters and any record in progress, so
+a record that was not taken by the next frame start is dropped. When the
+pixel at ``(W - 1, H - 1)`` has been written, the unit presents the record on
+the statistics interface. The first beat is valid 4 cycles after that
+pixel's ``out.valid``. Each beat is held in a register until ``ready`` takes
+it, and ``last`` marks beat 16.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Beat
+     - Content, from bit 0 up
+   * - 0 to 15
+     - Bins ``4k`` to ``4k + 3``, 32 bits each.
+   * - 16
+     - ``FRAME_ID`` zero-extended to 32 bits, saturated count, dark count,
+       pixel count.

@@ -103,6 +103,7 @@ class Bench:
         self.idle_delay = (0, 40)
         self.enable = 1
         self.abort_with_done = False
+        self.idle_lag = None
         self.reset_cycles = 0
         # Model state of this cycle
         self.state = "idle"
@@ -282,8 +283,12 @@ class Bench:
         if self.done_at is not None and self.cycle >= self.done_at:
             wr_done = 1
             self.done_at = None
-            self.wr_idle = 1
-            self.rd_idle = 1
+            if self.idle_lag:
+                self.rd_idle_at = self.cycle + self.idle_lag[0]
+                self.wr_idle_at = self.cycle + self.idle_lag[1]
+            else:
+                self.wr_idle = 1
+                self.rd_idle = 1
             if self.abort_with_done:
                 requests["abort"] = 1
                 self.abort_with_done = False
@@ -853,3 +858,61 @@ async def test_random(dut):
     for kind in ("done", "error", "abort_done", "abort_done and error", "abort_done and done"):
         assert ends.get(kind, 0) > 0, f"no frame ended with {kind}"
     assert ends["done"] >= len(bench.runs) // 2, "fewer than half the frames completed"
+
+
+@cocotb.test()
+async def test_start_waits_for_idle(dut):
+    """A queued frame starts only once both DMA sides are idle after the previous frame"""
+    bench = await setup(dut, seed=101)
+    for lag in ((0, 6), (9, 0), (3, 3)):
+        bench.idle_lag = lag
+        first = len(bench.runs)
+        bench.push(bench.frame(16, 8, 2, 1))
+        bench.push(bench.frame(18, 8, 3, 0))
+        await bench.finish(first + 2)
+        await bench.settle()
+        gap = bench.runs[first + 1].start - bench.runs[first].wr_done_cycle
+        # The take comes in the first cycle after wr.done with both sides idle, the start a cycle later
+        assert gap == max(1, *lag) + 1, f"idle lag {lag}: start {gap} cycles after wr.done"
+        dut._log.info("idle lag %s: start %d cycles after wr.done", lag, gap)
+    check_frames(bench, bench.runs)
+
+
+@cocotb.test()
+async def test_abort_edges(dut):
+    """Abort in a cycle that would take a frame, and abort while waiting for a credit"""
+    bench = await setup(dut, seed=113)
+
+    # Enable and abort arrive together with a frame queued: no take
+    bench.enable = 0
+    bench.push(bench.frame(16, 8, 1, 0))
+    await bench.cycles(10)
+    bench.enable = 1
+    bench.request(abort=1)
+    await bench.cycles(3)
+    await bench.settle()
+    assert not bench.runs and not bench.queue, "a frame was taken in the cycle of an abort"
+
+    # Abort while the next slot waits for a credit: the wait counter stops with the issue
+    bench.credit_hold = lambda b: True
+    bench.gap = [0.0, 0.0, 0.0, 0.0]
+    bench.push(bench.frame(64, 16, 3, 1))
+    await bench.until(lambda: bench.run is not None and bench.run.wait_out >= 20, "credit wait")
+    bench.request(abort=1)
+    await bench.finish(1)
+    await bench.settle()
+    run = bench.runs[0]
+    assert run.pulses == {"abort_done"}
+    dut._log.info("credit waits %d before the abort, %d beats held", run.wait_out, run.beats)
+    bench.credit_hold = None
+
+    # Error while the next slot waits for a pixel: the stream wait stops with the issue
+    bench.stream_hold = [False, True, False, False]
+    bench.push(bench.frame(32, 8, 2, 1))
+    await bench.until(lambda: len(bench.runs) == 2 and bench.run.waits[1] >= 20, "E1 wait")
+    bench.request(rd_error=1, rd_error_stream=1, rd_error_resp=SLVERR)
+    await bench.finish(2)
+    assert bench.runs[1].pulses == {"error"}
+    bench.stream_hold = [False, False, False, False]
+    bench.request(resume=1)
+    await bench.settle()

@@ -177,7 +177,10 @@ Completion and frame gap
 
 The frame completes in the cycle of ``wr.done``. ``ctl.done`` pulses in the
 next cycle with ``ctl.done_id``, and a queued frame can be taken in that same
-cycle, so its ``rd.start`` comes 2 cycles after ``wr.done``.
+cycle, so its ``rd.start`` comes 2 cycles after ``wr.done`` when both DMA
+sides are idle by then. Each cycle that ``rd.idle`` or ``wr.idle`` stays low
+after ``wr.done`` delays the start by one, within the 32 cycles that the
+frame gap allows.
 
 Teardown
 ~~~~~~~~

@@ -21,6 +21,8 @@ PROOFS = [
     ("sqb_event.sby", "slots", "proved"),
     ("sqb_event.sby", "order_bmc", "bounded"),
     ("sqb_event.sby", "cover", "covered"),
+    ("sqb_hdr_ctrl.sby", "prove", "proved"),
+    ("sqb_hdr_ctrl.sby", "cover", "covered"),
 ]
 
 

@@ -222,9 +222,7 @@ module sqb_hdr_ctrl
             state <= STATE_IDLE;
           end
         end
-        default: begin
-          state <= STATE_IDLE;
-        end
+        default: state <= STATE_IDLE;
       endcase
     end
   end

@@ -177,7 +177,10 @@ Completion and frame gap
 
 The frame completes in the cycle of ``wr.done``. ``ctl.done`` pulses in the
 next cycle with ``ctl.done_id``, and a queued frame can be taken in that same
-cycle, so its ``rd.start`` comes 2 cycles after ``wr.done``.
+cycle, so its ``rd.start`` comes 2 cycles after ``wr.done`` when both DMA
+sides are idle by then. Each cycle that ``rd.idle`` or ``wr.idle`` stays low
+after ``wr.done`` delays the start by one, within the 32 cycles that the
+frame gap allows.
 
 Teardown
 ~~~~~~~~
@@ -206,8 +209,9 @@ next cycle:
      - ``ctl.error`` and ``ctl.abort_done``
      - clear
 
-``ctl.error_stream``, ``ctl.error_resp`` and ``ctl.error_id`` hold the
-captured error from the ``ctl.error`` pulse until the next error.
+An error that arrives during an abort teardown is captured in the same way.
+``ctl.error_stream``, ``ctl.error_resp`` and ``ctl.error_id`` are valid with
+the ``ctl.error`` pulse and hold until the next frame captures an error.
 
 An abort while idle or halted pulses ``ctl.abort_done`` in the next cycle
 and clears the halt. An abort in the cycle in which the frame completes
@@ -215,7 +219,9 @@ lets the frame complete, and ``ctl.done`` and ``ctl.abort_done`` pulse
 together. ``ctl.aborting`` is high from the cycle after the request through
 the ``ctl.abort_done`` pulse, so no frame is taken in the cycle in which the
 host port empties the queue. ``ctl.resume`` clears the halt in the next
-cycle. Abort and resume together act as an abort.
+cycle. Abort and resume together act as an abort. Frame control takes
+``ctl.abort`` and ``ctl.resume`` as one-cycle pulses, and the host port
+empties the queue at the end of the ``ctl.abort_done`` cycle.
 
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~
@@ -224,7 +230,8 @@ The counters are cleared at the take and count while the frame runs or is
 torn down. ``PERF_CYCLES`` thus equals the cycles from ``cfg.start`` to the
 end pulse. A wait counter counts a cycle in Run in which slots remain and the
 next slot cannot issue for its reason: a pixel slot for each used stream
-without a pixel, and a slot that starts a beat for a missing credit. Both kinds can count in one cycle.
+without a pixel, and a slot that starts a beat for a missing credit. Both
+kinds can count in one cycle.
 
 DMA
 ---

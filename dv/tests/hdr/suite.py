@@ -49,6 +49,10 @@ WINDOW = dict(unit("window", "sqb_hdr_window_tb", extra=checkers("denoise")),
 HDR_SUITE = [
     # Frame control builds alone, with the package and the interfaces it uses
     dict(unit("ctrl", "sqb_hdr_ctrl_tb"), filelists=["dv/tests/hdr/unit/ctrl/ctrl_tb.f"]),
+    dict(unit("ctrl", "sqb_hdr_ctrl_tb"), name="hdr_ctrl_narrow",
+         filelists=["dv/tests/hdr/unit/ctrl/ctrl_tb.f"], defines=["SQB_HDR_MAX_WIDTH=256"],
+         env=["SQB_HDR_MAX_WIDTH=256", "COCOTB_TEST_FILTER=test_frame_sizes|test_credit_gating|"
+              "test_full_rate|test_abort|test_random"]),
     {
         "name": "hdr_model",
         "block": "hdr",

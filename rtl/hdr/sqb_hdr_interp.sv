@@ -16,7 +16,10 @@ module sqb_hdr_interp #(
   localparam int unsigned PRODUCT_W = DELTA_W + FRAC_W + 1;
   localparam int unsigned SUM_W = KNOT_W + FRAC_W + 2;
   localparam logic [FRAC_W-1:0] HALF = FRAC_W'(1 << (FRAC_W - 1));
+  localparam int unsigned PADDED = 1 << INDEX_W;
 
+  logic [PADDED-1:0][KNOT_W-1:0] padded;
+  logic [INDEX_W-1:0] next_index;
   logic [KNOT_W-1:0] low_knot;
   logic [KNOT_W-1:0] high_knot;
   logic [FRAC_W-1:0] lookup_fraction;
@@ -27,10 +30,14 @@ module sqb_hdr_interp #(
   logic signed [PRODUCT_W-1:0] product;
   logic signed [SUM_W-1:0] sum;
 
+  // Pad the knots to a power of two, so that no index reads past the end
+  assign padded = (PADDED * KNOT_W)'(knots);
+  assign next_index = index + 1'b1;
+
   // Register the two knots of the segment
   always_ff @(posedge clk) begin
-    low_knot <= knots[index];
-    high_knot <= knots[index+1'b1];
+    low_knot <= padded[index];
+    high_knot <= padded[next_index];
     lookup_fraction <= fraction;
   end
 

@@ -14,6 +14,7 @@ module sqb_hdr_stats
   localparam int unsigned BEAT_W = $clog2(STATS_BEATS);
   localparam int unsigned BINS_PER_BEAT = AXI_DW / COUNT_W;
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(STATS_BEATS - 1);
+  localparam int unsigned RECORD_SLOTS = 1 << BEAT_W;
 
   typedef enum logic [1:0] {
     STATS_GATHER,
@@ -38,7 +39,7 @@ module sqb_hdr_stats
   logic [COUNT_W-1:0] dark_count;
   logic [COUNT_W-1:0] pixel_count;
 
-  logic [STATS_BEATS-1:0][AXI_DW-1:0] record;
+  logic [RECORD_SLOTS-1:0][AXI_DW-1:0] record;
   logic [BEAT_W-1:0] beat;
   logic [BEAT_W-1:0] beat_next;
 
@@ -109,6 +110,9 @@ module sqb_hdr_stats
   assign record[STATS_BEATS-1] = {
     pixel_count, dark_count, saturated_count, COUNT_W'(cfg.frame.frame_id)
   };
+
+  // Pad the record to a power of two, so that no beat index reads past the end
+  assign record[RECORD_SLOTS-1:STATS_BEATS] = '0;
 
   // Present the record after the last pixel is written
   // A new frame start drops a record that was not taken.

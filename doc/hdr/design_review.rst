@@ -70,7 +70,7 @@ Findings
      - serious
      - The sigma filter compares against the unrounded threshold, so both
        implementations agree exactly. The model lists every pixel where a
-       ghost or tone segment decision falls within its worst-case rounding
+       ghost or motion curve decision falls within its worst-case rounding
        band, and the float check holds outside that list, which must stay
        under 10 % of a frame.
      - TESTS_HDR4

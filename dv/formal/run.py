@@ -21,6 +21,9 @@ PROOFS = [
     ("sqb_event.sby", "slots", "proved"),
     ("sqb_event.sby", "order_bmc", "bounded"),
     ("sqb_event.sby", "cover", "covered"),
+    ("sqb_hdr_stats.sby", "read", "proved"),
+    ("sqb_hdr_stats.sby", "sum_bmc", "bounded"),
+    ("sqb_hdr_stats.sby", "cover", "covered"),
 ]
 
 

@@ -10,6 +10,9 @@ module sqb_hdr_stats_chk
     input logic [DIM_W-1:0] height,
     input logic out_valid,
     input out_pos_t out_pos,
+    input logic update_valid,
+    input logic [$clog2(HIST_BINS)-1:0] update_bin,
+    input logic [COUNT_W-1:0] update_value,
     input logic [HIST_BINS-1:0][COUNT_W-1:0] histogram,
     input logic [COUNT_W-1:0] pixel_count,
     input logic record_valid,
@@ -52,6 +55,11 @@ module sqb_hdr_stats_chk
       end
     end
   end
+
+  // Check the count read for a bin is never stale
+  a_read_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_valid |-> update_value == histogram[update_bin]);
 
   // Check the bins add up to the pixels counted
   a_bins_add_up :

@@ -23,6 +23,11 @@ module sqb_hdr_merge
   logic [PIX_W-1:0] black;
   logic [PIX_W-1:0] shortest;
 
+  logic first_enable;
+  logic second_enable;
+  logic [RATIO_W-1:0] e1_ratio;
+  logic [RATIO_W-1:0] e2_ratio;
+
   logic level_valid;
   logic [EXPOSURES-1:0][PIX_W-1:0] level;
   logic [EXPOSURES-2:0] saturated;
@@ -35,6 +40,23 @@ module sqb_hdr_merge
 
   pos_t pos_pipe[LATENCY];
   logic [LATENCY-1:0][PIX_W-1:0] reference_pipe;
+
+  // Copy the frame's ratios and stage enables
+  // The frame settings change only between frames, while the pipeline is empty, so the copy is
+  // current for every slot, and the multipliers start from registers instead of the config port.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_enable <= 1'b0;
+      second_enable <= 1'b0;
+      e1_ratio <= RATIO_W'(RATIO_ONE);
+      e2_ratio <= RATIO_W'(RATIO_ONE);
+    end else begin
+      first_enable <= cfg.frame.exposures >= 2'd2;
+      second_enable <= cfg.frame.exposures == 2'd3;
+      e1_ratio <= cfg.frame.ratio[0];
+      e2_ratio <= cfg.frame.ratio[1];
+    end
+  end
 
   // Select the black level of the pixel's channel
   assign live = slot.valid && !slot.pos.flush;
@@ -94,8 +116,8 @@ module sqb_hdr_merge
   sqb_hdr_merge_stage u_first (
       .clk             (clk),
       .rst_n           (rst_n),
-      .enable          (cfg.frame.exposures >= 2'd2),
-      .shorter_ratio   (cfg.frame.ratio[0]),
+      .enable          (first_enable),
+      .shorter_ratio   (e1_ratio),
       .longer_ratio    (RATIO_W'(RATIO_ONE)),
       .weight_knots    (curve.weight),
       .ghost_knots     (curve.ghost),
@@ -119,9 +141,9 @@ module sqb_hdr_merge
   sqb_hdr_merge_stage u_second (
       .clk             (clk),
       .rst_n           (rst_n),
-      .enable          (cfg.frame.exposures == 2'd3),
-      .shorter_ratio   (cfg.frame.ratio[1]),
-      .longer_ratio    (cfg.frame.ratio[0]),
+      .enable          (second_enable),
+      .shorter_ratio   (e2_ratio),
+      .longer_ratio    (e1_ratio),
       .weight_knots    (curve.weight),
       .ghost_knots     (curve.ghost),
       .in_valid        (first_valid),

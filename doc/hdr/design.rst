@@ -30,7 +30,10 @@ cycles each follow, built from one module (``sqb_hdr_merge_stage``). The
 first merges E0 with E1, and the second merges that result with E2, which
 reaches it with E1 and the E1 saturation flag through an eight-cycle delay.
 ``cfg.frame.ratio[0]`` is taken as ``E1_RATIO`` and ``cfg.frame.ratio[1]`` as
-``E2_RATIO``.
+``E2_RATIO``. The unit copies the ratios and the stage enables into
+registers, so the multipliers start from flops. The frame settings change
+only between frames, while the pipeline is empty, so the copy is current for
+every slot.
 
 .. list-table::
    :header-rows: 1
@@ -40,10 +43,12 @@ reaches it with E1 and the E1 saturation flag through an eight-cycle delay.
      - Work in a merge stage
      - Result width
    * - 1
-     - ``v_s * r_s``, and the weight and ghost knots of ``v_l`` registered
-     - 28 bits
+     - ``v_s`` times each byte of ``r_s``, and the weight and ghost knots of
+       ``v_l`` registered
+     - 2 x 20 bits
    * - 2
-     - ``S``, rounded, and the step between the knots
+     - ``S``, the two partial products added and rounded, and the step
+       between the knots
      - 20 bits
    * - 3
      - ``D = L - S``, and the step times the fraction
@@ -64,7 +69,9 @@ reaches it with E1 and the E1 saturation flag through an eight-cycle delay.
      - ``M``, rounded
      - 20 bits
 
-The rounding adds are folded into the adds that follow them. ``M`` is
+The whole 12x16 product of cycle 1 did not fit the slow corner, so it is
+split into two 12x8 products whose sum is formed with the rounding in cycle
+2. The rounding adds are folded into the adds that follow them. ``M`` is
 formed as ``({S, 0x80} + w * D) >>> 8``, which equals ``S + ((w * D + 128)
 >> 8)`` because the low byte of ``S << 8`` is zero. The curve interpolation
 (``sqb_hdr_interp``, shared with the tone unit) adds the step product to

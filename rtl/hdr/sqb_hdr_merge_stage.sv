@@ -23,6 +23,7 @@ module sqb_hdr_merge_stage
   localparam int unsigned CURVE_FRAC_W = PIX_W - $clog2(MERGE_KNOTS - 1);
   localparam int unsigned SATURATED_DELAY = 5;
   localparam int unsigned SCALED_PRODUCT_W = PIX_W + RATIO_W;
+  localparam int unsigned PARTIAL_W = PIX_W + RATIO_W / 2;
   localparam int unsigned DIFF_W = LIN_W + 1;
   localparam int unsigned THRESHOLD_W = GHOST_W + RATIO_W;
   localparam int unsigned WEIGHTED_W = WEIGHT_W + 1 + DIFF_W;
@@ -36,7 +37,8 @@ module sqb_hdr_merge_stage
   logic [WEIGHT_W-1:0] weight_value;
   logic [GHOST_W-1:0] ghost_value;
 
-  logic [SCALED_PRODUCT_W-1:0] scaled_product;
+  logic [PARTIAL_W-1:0] scaled_low;
+  logic [PARTIAL_W-1:0] scaled_high;
   logic [LIN_W-1:0] product_longer;
   logic [LIN_W-1:0] scaled;
   logic [LIN_W-1:0] scaled_longer;
@@ -103,15 +105,19 @@ module sqb_hdr_merge_stage
       .value   (ghost_value)
   );
 
-  // Scale the shorter sample by its ratio
+  // Scale the shorter sample by each byte of its ratio
+  // The whole 12x16 product missed the clock at the slow corner, so the two partial products are
+  // registered and added with the rounding in the next stage.
   always_ff @(posedge clk) begin
-    scaled_product <= shorter_sample * shorter_ratio;
+    scaled_low <= shorter_sample * shorter_ratio[RATIO_W/2-1:0];
+    scaled_high <= shorter_sample * shorter_ratio[RATIO_W-1:RATIO_W/2];
     product_longer <= longer;
   end
 
-  // Round to E0 units
+  // Add them and round to E0 units
   always_ff @(posedge clk) begin
-    scaled <= LIN_W'(((SCALED_PRODUCT_W + 1)'(scaled_product) + (SCALED_PRODUCT_W + 1)'(HALF)) >> 8);
+    scaled <= LIN_W'(((SCALED_PRODUCT_W + 1)'({scaled_high, 8'd0}) +
+        (SCALED_PRODUCT_W + 1)'(scaled_low) + (SCALED_PRODUCT_W + 1)'(HALF)) >> 8);
     scaled_longer <= product_longer;
   end
 

@@ -12,11 +12,13 @@ module sqb_hdr_interp #(
     input logic [KNOTS-1:0][KNOT_W-1:0] knots,
     output logic [KNOT_W-1:0] value
 );
+  localparam int unsigned SLOTS = 2 ** INDEX_W;
   localparam int unsigned DELTA_W = KNOT_W + 1;
   localparam int unsigned PRODUCT_W = DELTA_W + FRAC_W + 1;
   localparam int unsigned SUM_W = KNOT_W + FRAC_W + 2;
   localparam logic [FRAC_W-1:0] HALF = FRAC_W'(1 << (FRAC_W - 1));
 
+  logic [SLOTS-1:0][KNOT_W-1:0] table_knots;
   logic [KNOT_W-1:0] low_knot;
   logic [KNOT_W-1:0] high_knot;
   logic [FRAC_W-1:0] lookup_fraction;
@@ -27,10 +29,14 @@ module sqb_hdr_interp #(
   logic signed [PRODUCT_W-1:0] product;
   logic signed [SUM_W-1:0] sum;
 
+  // Pad the knots to a power of two
+  // An index past the last segment never occurs, and the padding gives it a defined value.
+  assign table_knots = (SLOTS * KNOT_W)'(knots);
+
   // Register the two knots of the segment
   always_ff @(posedge clk) begin
-    low_knot <= knots[index];
-    high_knot <= knots[index+1'b1];
+    low_knot <= table_knots[index];
+    high_knot <= table_knots[index+1'b1];
     lookup_fraction <= fraction;
   end
 

@@ -38,7 +38,7 @@ module sqb_hdr_stats
   logic [COUNT_W-1:0] dark_count;
   logic [COUNT_W-1:0] pixel_count;
 
-  logic [STATS_BEATS-1:0][AXI_DW-1:0] record;
+  logic [2**BEAT_W-1:0][AXI_DW-1:0] record;
   logic [BEAT_W-1:0] beat;
   logic [BEAT_W-1:0] beat_next;
 
@@ -109,6 +109,11 @@ module sqb_hdr_stats
   assign record[STATS_BEATS-1] = {
     pixel_count, dark_count, saturated_count, COUNT_W'(cfg.frame.frame_id)
   };
+
+  // Fill the unused beat numbers, so every beat index reads a defined value
+  for (genvar k = STATS_BEATS; k < 2 ** BEAT_W; k++) begin : g_spare
+    assign record[k] = '0;
+  end
 
   // Present the record after the last pixel is written
   // A new frame start drops a record that was not taken.

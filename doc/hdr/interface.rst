@@ -152,7 +152,9 @@ Register map
      - RW
      - [0] ``ENABLE``: frames are taken from the queue while set. [1]
        ``ABORT``: write 1 to abort, reads 0. [2] ``RESUME``: write 1 to leave
-       the halted state, reads 0. Reset 0.
+       the halted state, reads 0. Reset 0. ``ABORT`` and ``RESUME`` share
+       the register with ``ENABLE``, so write them with ``ENABLE`` set unless
+       you mean to clear it.
    * - 0x00C
      - ``STATUS``
      - RO
@@ -518,21 +520,27 @@ independent check evaluates the same algorithm in double precision, with no
 rounding except that w is a multiple of 1/256 and alpha a multiple of 1/64,
 as the algorithm defines them, and compares in two stages. The float merge and
 tone, from the raw samples, must match the model's ``cur`` within ``1 +
-ceil(2 * s)`` codes, where s is the tone curve's step per linear unit
-(``|k[i+1] - k[i]|`` over the segment's width) in the segment of the pixel.
-The float denoise, from the model's ``cur`` and ``ref`` values, must match the
-model's ``out`` within ``2 + ceil(|sf - r| / 64)`` codes, which allows one
-step of alpha.
+ceil(2 * s)`` codes, where s is the largest step per linear unit of the tone
+curve (``|k[i+1] - k[i]|`` over the segment's width) among the segments that
+the inputs ``x - 2`` to ``x + 2`` fall in. The float denoise, from the model's
+``cur`` and ``ref`` values, must match the model's ``out`` within ``2 +
+ceil(|sf - r| / 64)`` codes, with sf and r the model's values, which allows
+one step of alpha.
 
 The model lists every pixel where a decision falls within its worst-case
 rounding band, and the tolerance is not required there:
 
-* ghost, in either stage: ``|256 * |D| - ghost(v_l) * r_l|`` is at most ``512
-  + r_l`` (the difference is up to two linear units from rounding S and L,
+* ghost, in either stage with ``sat_l`` clear: ``|256 * |D| - ghost(v_l) *
+  r_l|`` is at most ``512 + r_l`` (the difference is up to two linear units from rounding S and L,
   and half a code of the ghost curve times ``r_l``);
-* tone segment: x is within 2 of the first input of a segment;
-* saturation and sigma-filter inclusion: none, because both compare exact
-  values.
+* motion curve: the unrounded motion curve changes by more than 1 between
+  ``min(u - b, 4095)`` and ``min(u + b, 4095)``, where u is n before its
+  clamp to 4095 and ``b = 1 + m / 512`` (the inverse sigma is rounded by up
+  to half a unit of 4.12, which moves n by up to ``m / 512``, and the shift
+  drops up to 1);
+* saturation, sigma-filter inclusion and tone segments: none, because the
+  first two compare exact values and the tone curve is continuous, with the
+  slopes of its segments in the tolerance.
 
 On each test frame, listed pixels must stay under 10 % of the pixels.
 
@@ -554,7 +562,8 @@ Every curve exists in two banks, and each frame names one in
    * - 0x000 to 0x040
      - merge weight
      - 17
-     - [8:0] weight in 1/256, 0 to 256. A larger value is stored as 256.
+     - [8:0] weight in 1/256, 0 to 256. A value of 257 to 511 is stored
+       as 256.
        Input ``v_l``.
    * - 0x080 to 0x0C0
      - ghost threshold
@@ -572,7 +581,8 @@ Every curve exists in two banks, and each frame names one in
    * - 0x400 to 0x440
      - motion
      - 17
-     - [6:0] alpha in 1/64, 0 to 64. A larger value is stored as 64.
+     - [6:0] alpha in 1/64, 0 to 64. A value of 65 to 127 is stored as
+       64.
        Input n.
 
 Other offsets in a bank complete with SLVERR. Curve reads are always
@@ -687,8 +697,10 @@ Requests that meet
    * - ``CTRL.ABORT`` and ``CTRL.RESUME`` in one write
      - The abort wins. The queue is emptied and the block is not halted.
    * - A push while ``ABORTING`` is set
-     - Accepted or refused as usual. An accepted frame is emptied with the
-       queue when the abort completes, so push after ``ABORT_DONE``.
+     - Accepted or refused as usual, also in the cycle in which the abort
+       completes. An accepted frame is emptied with the queue when the abort
+       completes, although ``PUSH_STATUS`` shows it accepted, so push after
+       ``ABORT_DONE``.
    * - A write of 1 to an ``INT_STATUS`` bit in the cycle in which the bit is
        set again
      - The bit stays set.

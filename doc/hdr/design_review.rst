@@ -37,7 +37,11 @@ Findings
      - The merge rules apply in order. A saturated longer sample forces a
        weight of 0 and skips the ghost test, which applies only to an
        unsaturated longer sample.
-     - TESTS_HDR1
+     - ``unit/merge/test_merge.py``: ``test_highlight_saturated`` (the case
+       itself and 127 clipped highlights from 3,936 to 32,000 E0 units, with
+       a ghost curve below 16) and ``test_ghost_edges``.
+       ``sqb_hdr_merge_stage_chk``: weight within one, merged value below
+       2^20.
    * - HDR-2
      - Width 640 with one output credit per admitted pixel. The 64-beat OUT
        buffer is spent at row 0, column 512, while the first output needs
@@ -89,7 +93,9 @@ Findings
        could never be addressed and the index formula was ambiguous.
      - minor
      - 74 knots and an explicit segment formula.
-     - TESTS_HDR6
+     - ``unit/merge/test_merge.py``: ``test_tone_edges`` (x from 0 to 7, the
+       first input of every segment and its neighbours, and 2^20 - 1, on
+       three curves) and ``test_random_frames`` through the merge.
    * - HDR-7
      - Frame n runs and n+1 is queued. Frame n+1 starts between two of
        firmware's black-level writes and takes a mix of old and new levels.

@@ -77,6 +77,8 @@ HDR_SUITE = [
     dict(unit("merge", "sqb_hdr_merge_tb", extra=checkers("tone")),
          filelists=["dv/tests/hdr/unit/merge/merge_tb.f"]),
     dict(unit("stats", "sqb_hdr_stats_tb"), filelists=["dv/tests/hdr/unit/stats/stats_tb.f"]),
+    dict(unit("stats", "sqb_hdr_stats_tb"), name="hdr_stats_narrow",
+         filelists=["dv/tests/hdr/unit/stats/stats_tb.f"], defines=["SQB_HDR_MAX_WIDTH=256"]),
     WINDOW,
     dict(WINDOW, name="hdr_window_narrow", filelists=NARROW),
     top("frames"),

@@ -150,10 +150,7 @@ module sqb_hdr_stats
             end
           end
         end
-        default: begin
-          state <= STATS_GATHER;
-          stats.valid <= 1'b0;
-        end
+        default: state <= STATS_GATHER;
       endcase
     end
   end

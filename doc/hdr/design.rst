@@ -406,6 +406,12 @@ exposure count. Flush slots and idle cycles enter with zero samples, so
 their linear value and reference are 0. ``lin.reference`` is the REF sample
 of the slot.
 
+In synthesis of the whole block at the slow corner, the longest path of the
+unit is the second stage's ghost threshold product (``ghost(v_1)`` times
+``E1_RATIO``). The layout estimate meets it with 44 ps to spare, while the
+setup report, which takes its wires from the area, shows it 74 ps short. No
+layout of the unit has been run.
+
 Tone
 ----
 

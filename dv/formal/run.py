@@ -23,6 +23,9 @@ PROOFS = [
     ("sqb_event.sby", "cover", "covered"),
     ("sqb_hdr_ctrl.sby", "prove", "proved"),
     ("sqb_hdr_ctrl.sby", "cover", "covered"),
+    ("sqb_hdr_stats.sby", "read", "proved"),
+    ("sqb_hdr_stats.sby", "sum_bmc", "bounded"),
+    ("sqb_hdr_stats.sby", "cover", "covered"),
 ]
 
 

@@ -14,7 +14,6 @@ module sqb_hdr_stats
   localparam int unsigned BEAT_W = $clog2(STATS_BEATS);
   localparam int unsigned BINS_PER_BEAT = AXI_DW / COUNT_W;
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(STATS_BEATS - 1);
-  localparam int unsigned RECORD_SLOTS = 1 << BEAT_W;
 
   typedef enum logic [1:0] {
     STATS_GATHER,
@@ -39,7 +38,7 @@ module sqb_hdr_stats
   logic [COUNT_W-1:0] dark_count;
   logic [COUNT_W-1:0] pixel_count;
 
-  logic [RECORD_SLOTS-1:0][AXI_DW-1:0] record;
+  logic [2**BEAT_W-1:0][AXI_DW-1:0] record;
   logic [BEAT_W-1:0] beat;
   logic [BEAT_W-1:0] beat_next;
 
@@ -111,8 +110,10 @@ module sqb_hdr_stats
     pixel_count, dark_count, saturated_count, COUNT_W'(cfg.frame.frame_id)
   };
 
-  // Pad the record to a power of two, so that no beat index reads past the end
-  assign record[RECORD_SLOTS-1:STATS_BEATS] = '0;
+  // Fill the unused beat numbers, so every beat index reads a defined value
+  for (genvar k = STATS_BEATS; k < 2 ** BEAT_W; k++) begin : g_spare
+    assign record[k] = '0;
+  end
 
   // Present the record after the last pixel is written
   // A new frame start drops a record that was not taken.
@@ -149,10 +150,7 @@ module sqb_hdr_stats
             end
           end
         end
-        default: begin
-          state <= STATS_GATHER;
-          stats.valid <= 1'b0;
-        end
+        default: state <= STATS_GATHER;
       endcase
     end
   end

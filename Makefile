@@ -11,7 +11,7 @@ export BLOCK
 include tools/tools.mk
 
 .PHONY: all lint lint-bnn lint-hdr test test-all test-verilator elab elab-bnn elab-hdr synth synth-bnn \
-  synth-hdr pnr equiv gate mutants formal coverage clean
+  synth-hdr pnr equiv gate mutants mutants-bnn mutants-hdr formal coverage clean
 
 all: lint test elab
 
@@ -94,9 +94,14 @@ equiv:
 gate:
 	$(GATE_CMD)
 
-# Apply each planted fault of the mutant table to a copy and run its unit test
-mutants:
+# Apply each planted fault of the selected blocks' mutant tables to a copy and run its unit test
+mutants: $(addprefix mutants-,$(BLOCKS))
+
+mutants-bnn:
 	$(PYTHON) dv/mutants/run.py
+
+mutants-hdr:
+	$(PYTHON) dv/mutants/run.py --table dv/tests/hdr/mutants.tsv
 
 # Run every proof and fail on any failed, undecided or missing one
 formal:

@@ -15,6 +15,7 @@ cd "$(dirname "$0")/../.."
 commit=$(git rev-parse "${1:-HEAD}")
 seed=${MUTANT_SEED:-snoqualmie-mutants-1}
 first_id=${MUTANT_FIRST_ID:-1}
+export MUTANT_PREFIX=${MUTANT_PREFIX:-m}
 block=${MUTANT_BLOCK:-bnn}
 if [[ $block == hdr ]]; then
   units="host ctrl dma merge tone window denoise stats"
@@ -95,7 +96,7 @@ shuf --random-source=<(random_stream) "${TMPDIR:-/tmp}/mutant_candidates.$$" |
     for my $line (@rows) {
       chomp $line;
       my ($unit, $class, $file, $number, $old, $new) = split /\t/, $line;
-      printf "m%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t-\n", $id++, $unit, $file, $number, $class,
+      printf "$ENV{MUTANT_PREFIX}%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t-\n", $id++, $unit, $file, $number, $class,
         $old, $new, $ENV{"MUTANT_TEST_$unit"};
     }
   ' "$first_id"

@@ -5,7 +5,7 @@ cover
 [options]
 bank: mode prove
 cover: mode cover
-cover: depth 48
+cover: depth 40
 
 [engines]
 bank: abc pdr

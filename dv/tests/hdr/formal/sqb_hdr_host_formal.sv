@@ -136,15 +136,15 @@ module sqb_hdr_host_formal
 
   // Check the unit
   sqb_hdr_host_prop u_prop (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .write_valid   (u_curves.request_valid && u_curves.request_write),
-      .write_bank    (u_curves.request_bank),
-      .run_valid     (ctl.run_valid),
-      .run_bank      (cfg.frame.bank),
-      .level         (u_regs.level),
-      .first_bank    (u_regs.entry[0].bank),
-      .second_bank   (u_regs.entry[1].bank),
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_valid(u_curves.request_valid && u_curves.request_write),
+      .write_bank(u_curves.request_bank),
+      .run_valid(ctl.run_valid),
+      .run_bank(cfg.frame.bank),
+      .level(u_regs.level),
+      .first_bank(u_regs.entry[0].bank),
+      .second_bank(u_regs.entry[1].bank),
       .write_refused (u_regs.write_commit && u_regs.write_mapped && u_regs.bank_busy &&
                       u_regs.aw_addr[AXIL_AW-1:12] != '0)
   );

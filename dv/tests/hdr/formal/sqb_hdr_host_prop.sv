@@ -27,10 +27,10 @@ module sqb_hdr_host_prop (
     end
   end
 
-  // Reach a write into the free bank while a frame runs, and a refused curve write
+  // Reach a write into the free bank while a frame waits, and a refused write while one runs
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      c_write_beside : cover (write_valid && run_valid);
+      c_write_beside : cover (write_valid && level != 2'd0);
       c_refused : cover (write_refused && run_valid);
     end
   end

@@ -7,8 +7,8 @@ module sqb_hdr_stats_formal
     input logic rst_n,
 
     // Frame control
-    input logic start,
-    input logic active,
+    input logic   start,
+    input logic   active,
     input frame_t frame,
 
     // Input sample counts

@@ -120,6 +120,8 @@ module sqb_hdr_ctrl_chk
   assert property (@(posedge clk) disable iff (!rst_n) cfg_start |-> $past(
       queue_ready
   ) && rd_start && wr_start);
+  a_read_start_write_start :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_start == wr_start);
   a_take_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
       queue_ready |-> queue_valid && enable && !halted && !aborting && !busy);

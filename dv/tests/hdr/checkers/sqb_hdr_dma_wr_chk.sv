@@ -177,6 +177,11 @@ module sqb_hdr_dma_wr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       done |-> (responses_owed == '0) && !m_axi_awvalid);
 
+  // A frame starts only once every write before it has its response and no beat is left
+  a_start_responses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> (responses_owed == '0) && !m_axi_awvalid && (held == '0));
+
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       idle |-> (responses_owed == '0) && (data_owed == '0) && !m_axi_awvalid);

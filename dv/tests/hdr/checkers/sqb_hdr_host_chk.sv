@@ -60,6 +60,8 @@ module sqb_hdr_host_chk
   logic b_fire;
   logic r_fire;
   logic write_bank;
+  logic landing;
+  logic landing_bank;
 
   assign aw_fire = s_axil_awvalid && s_axil_awready;
   assign w_fire = s_axil_wvalid && s_axil_wready;
@@ -154,6 +156,22 @@ module sqb_hdr_host_chk
                    !(run_valid && run_bank == write_bank) &&
                    !(level != 2'd0 && entry_bank_first == write_bank) &&
                    !(level == 2'd2 && entry_bank_second == write_bank));
+
+  // Check the write also misses every bank in use in the cycle it lands in the curve table
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      landing <= 1'b0;
+    end else begin
+      landing <= table_req_valid && table_req_write;
+    end
+    landing_bank <= write_bank;
+  end
+
+  a_bank_free_landing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   landing |-> !(run_valid && run_bank == landing_bank) &&
+                   !(level != 2'd0 && entry_bank_first == landing_bank) &&
+                   !(level == 2'd2 && entry_bank_second == landing_bank));
 
   // Check a push sees the checks of the staged frame, not those of an earlier one
   a_checks_current :

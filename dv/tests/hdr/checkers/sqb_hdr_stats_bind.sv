@@ -8,6 +8,7 @@ bind sqb_hdr_stats sqb_hdr_stats_chk u_stats_chk (
     .height      (cfg.frame.height),
     .out_valid   (out.valid),
     .out_pos     (out.pos),
+    .out_pixel   (out.pixel),
     .histogram   (histogram),
     .pixel_count (pixel_count),
     .record_valid(stats.valid),

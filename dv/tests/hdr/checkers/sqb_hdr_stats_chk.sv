@@ -10,6 +10,7 @@ module sqb_hdr_stats_chk
     input logic [DIM_W-1:0] height,
     input logic out_valid,
     input out_pos_t out_pos,
+    input logic [PIX_W-1:0] out_pixel,
     input logic [HIST_BINS-1:0][COUNT_W-1:0] histogram,
     input logic [COUNT_W-1:0] pixel_count,
     input logic record_valid,
@@ -24,6 +25,10 @@ module sqb_hdr_stats_chk
   logic [COUNT_DELAY-1:0] last_pipe;
   logic last_counted;
   logic [$clog2(STATS_BEATS+1)-1:0] beats_taken;
+  logic [COUNT_DELAY-1:0] pixel_pipe;
+  logic [COUNT_DELAY-1:0][$clog2(HIST_BINS)-1:0] bin_pipe;
+  logic [COUNT_W-1:0] pixels_counted;
+  logic [HIST_BINS-1:0][COUNT_W-1:0] bin_counted;
 
   // Add up the bins
   always_comb begin
@@ -52,6 +57,32 @@ module sqb_hdr_stats_chk
       end
     end
   end
+
+  // Count output pixels since the frame start, and those of each bin, as they reach the bins
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      pixel_pipe <= '0;
+      pixels_counted <= '0;
+      bin_counted <= '0;
+    end else begin
+      pixel_pipe <= {pixel_pipe[COUNT_DELAY-2:0], out_valid};
+      if (pixel_pipe[COUNT_DELAY-1]) begin
+        pixels_counted <= pixels_counted + COUNT_W'(1);
+        bin_counted[bin_pipe[COUNT_DELAY-1]] <= bin_counted[bin_pipe[COUNT_DELAY-1]] + COUNT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bin_pipe <= {bin_pipe[COUNT_DELAY-2:0], out_pixel[PIX_W-1-:$clog2(HIST_BINS)]};
+  end
+
+  // Check the bins add up to the output pixels since the frame start, and each bin holds its own
+  a_bins_add_up_pixels :
+  assert property (@(posedge clk) disable iff (!rst_n) bin_sum == pixels_counted);
+
+  a_bin_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) histogram == bin_counted);
 
   // Check the bins add up to the pixels counted
   a_bins_add_up :

@@ -29,6 +29,7 @@ module sqb_hdr_dma_wr_formal
     input logic pick
 );
   localparam int unsigned OWED_W = 5;
+  localparam int unsigned ORDER_W = 5;
   localparam int unsigned HELD_W = $clog2(OUT_BEATS + 1);
 
   sqb_hdr_cfg_if cfg ();
@@ -131,10 +132,10 @@ module sqb_hdr_dma_wr_formal
     end
   end
 
-  // Follow the write tags by position for the induction
+  // Follow the write tags by position. The h_ assertions are invariants that let the
+  // induction close; each is proved with the properties.
   localparam int unsigned LEN_W = $clog2(MAX_BURST);
   localparam int unsigned TAG_BODY = MAX_OUTSTANDING - 1;
-  localparam int unsigned ORDER_W = 5;
 
   logic [TAG_BODY-1:0][LEN_W-1:0] body_len;
   logic [MAX_OUTSTANDING-1:0][LEN_W-1:0] tag_len;
@@ -196,16 +197,41 @@ module sqb_hdr_dma_wr_formal
     end
   end
 
+  // Pending bursts mirror the bursts counted on the port, and the walk ends with the frame
+  logic [ORDER_W-1:0] pending;
+
+  assign pending = ORDER_W'(u_dma_wr.out_pending) + ORDER_W'(u_dma_wr.stats_pending);
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      h_pending : assert (pending == u_prop.writes_open + ORDER_W'(u_prop.aw_new));
+      h_pending_bound : assert (pending <= ORDER_W'(MAX_OUTSTANDING));
+      h_owed : assert (responses_owed + ORDER_W'(tag_count) == pending);
+      h_owed_bound : assert (responses_owed <= pending && tag_count <= 4'(MAX_OUTSTANDING));
+      h_done_walk : assert (!wr.done || !u_dma_wr.walking);
+      h_walk_writing : assert (!u_dma_wr.walking || u_dma_wr.stopped || u_prop.writing);
+      h_active_writing : assert (!u_dma_wr.active || u_dma_wr.stopped || u_prop.writing);
+      h_address_writing : assert (!u_dma_wr.aw_valid || u_dma_wr.stopped || u_prop.writing);
+    end
+  end
+
   // Check the unit
   sqb_hdr_dma_wr_prop u_prop (
       .clk          (clk),
       .rst_n        (rst_n),
       .pick         (pick),
+      .start        (wr.start),
+      .stop         (wr.stop),
+      .done         (wr.done),
+      .idle         (wr.idle),
+      .beats_held   (u_dma_wr.held != '0),
       .m_axi_awlen  (m_axi_awlen),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_wlast  (m_axi_wlast),
       .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready)
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready)
   );
 endmodule

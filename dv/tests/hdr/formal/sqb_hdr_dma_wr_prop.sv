@@ -9,13 +9,22 @@ module sqb_hdr_dma_wr_prop
     // Burst picked for following, offered with each new address
     input logic pick,
 
+    // Frame control
+    input logic start,
+    input logic stop,
+    input logic done,
+    input logic idle,
+    input logic beats_held,
+
     // Write port
     input logic [7:0] m_axi_awlen,
     input logic m_axi_awvalid,
     input logic m_axi_awready,
     input logic m_axi_wlast,
     input logic m_axi_wvalid,
-    input logic m_axi_wready
+    input logic m_axi_wready,
+    input logic m_axi_bvalid,
+    input logic m_axi_bready
 );
   localparam int unsigned ORDER_W = 5;
 
@@ -32,6 +41,8 @@ module sqb_hdr_dma_wr_prop
   logic followed_beat;
   logic [7:0] beat_len;
   logic [7:0] beat_index;
+  logic [ORDER_W-1:0] writes_open;
+  logic writing;
 
   // Number the bursts by the order their addresses appear, and by the order their data ends
   assign aw_new = m_axi_awvalid && !aw_waiting;
@@ -47,6 +58,42 @@ module sqb_hdr_dma_wr_prop
       aw_waiting <= m_axi_awvalid && !m_axi_awready;
       appeared   <= appeared + ORDER_W'(aw_new);
       completed  <= completed + ORDER_W'(w_last);
+    end
+  end
+
+  // Count bursts from their address to their response, and note the frame's writing time
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writes_open <= '0;
+    end else begin
+      writes_open <= writes_open + ORDER_W'(aw_new) - ORDER_W'(m_axi_bvalid && m_axi_bready);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writing <= 1'b0;
+    end else if (start) begin
+      writing <= 1'b1;
+    end else if (done || stop) begin
+      writing <= 1'b0;
+    end
+  end
+
+  // Idle and done only once every burst has its response, and done and addresses only while
+  // writing
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (idle) begin
+        p_frame_idle : assert (writes_open == '0 && !m_axi_awvalid && !beats_held);
+      end
+      if (done) begin
+        p_frame_done : assert (writes_open == '0 && !m_axi_awvalid);
+        p_frame_done_writing : assert (writing);
+      end
+      if (aw_new) begin
+        p_frame_address : assert (writing);
+      end
     end
   end
 

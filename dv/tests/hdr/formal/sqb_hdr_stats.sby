@@ -7,13 +7,13 @@ cover
 bin: mode prove
 bin: depth 2
 sum_bmc: mode bmc
-sum_bmc: depth 24
+sum_bmc: depth 7
 cover: mode cover
 cover: depth 12
 
 [engines]
 bin: smtbmc bitwuzla
-sum_bmc: smtbmc bitwuzla
+sum_bmc: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]

@@ -1,0 +1,29 @@
+[tasks]
+order
+cover
+
+[options]
+order: mode prove
+cover: mode cover
+cover: depth 20
+
+[engines]
+order: abc pdr
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -DSQB_HDR_MAX_WIDTH=16 --top sqb_hdr_ctrl_formal sqb_hdr_pkg.sv sqb_hdr_queue_if.sv sqb_hdr_ctl_if.sv sqb_hdr_cfg_if.sv sqb_hdr_px_if.sv sqb_hdr_slot_if.sv sqb_hdr_rd_if.sv sqb_hdr_wr_if.sv sqb_hdr_ctrl.sv sqb_hdr_ctrl_prop.sv sqb_hdr_ctrl_formal.sv
+prep -top sqb_hdr_ctrl_formal
+
+[files]
+../../../../rtl/hdr/sqb_hdr_pkg.sv
+../../../../rtl/hdr/sqb_hdr_queue_if.sv
+../../../../rtl/hdr/sqb_hdr_ctl_if.sv
+../../../../rtl/hdr/sqb_hdr_cfg_if.sv
+../../../../rtl/hdr/sqb_hdr_px_if.sv
+../../../../rtl/hdr/sqb_hdr_slot_if.sv
+../../../../rtl/hdr/sqb_hdr_rd_if.sv
+../../../../rtl/hdr/sqb_hdr_wr_if.sv
+../../../../rtl/hdr/sqb_hdr_ctrl.sv
+sqb_hdr_ctrl_prop.sv
+sqb_hdr_ctrl_formal.sv

@@ -98,9 +98,9 @@ gate:
 mutants:
 	$(PYTHON) dv/mutants/run.py
 
-# Run every proof and fail on any failed, undecided or missing one
+# Run every proof of the selected blocks and fail on any failed, undecided or missing one
 formal:
-	$(PYTHON) dv/formal/run.py
+	$(PYTHON) dv/formal/run.py --block $(BLOCK)
 
 # Measure line and branch coverage of the BNN block's RTL over its suite on Verilator
 coverage:

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Run every proof in dv/formal and fail on anything short of a full pass."""
+"""Run every proof of the selected blocks and fail on anything short of a full pass."""
 
 import argparse
+import os
 import re
 import subprocess
 import sys
@@ -12,6 +13,8 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 BUILD = ROOT / "build" / "formal"
+HDR_HERE = ROOT / "dv" / "tests" / "hdr" / "formal"
+HDR_BUILD = ROOT / "build" / "formal_hdr"
 
 # Proof file, task, and what a pass means
 PROOFS = [
@@ -23,25 +26,44 @@ PROOFS = [
     ("sqb_event.sby", "cover", "covered"),
 ]
 
+HDR_PROOFS = [
+    ("sqb_hdr_ctrl.sby", "order", "proved"),
+    ("sqb_hdr_ctrl.sby", "cover", "covered"),
+    ("sqb_hdr_dma_wr.sby", "bursts", "proved"),
+    ("sqb_hdr_dma_wr.sby", "frame", "proved"),
+    ("sqb_hdr_dma_wr.sby", "cover", "covered"),
+    ("sqb_hdr_stats.sby", "bin", "proved"),
+    ("sqb_hdr_stats.sby", "sum_bmc", "bounded"),
+    ("sqb_hdr_stats.sby", "cover", "covered"),
+    ("sqb_hdr_host.sby", "bank", "proved"),
+    ("sqb_hdr_host.sby", "cover", "covered"),
+]
 
-def depth_of(sby_file, task):
+# Proof folder, build folder and proofs of each block
+BLOCKS = {
+    "bnn": (HERE, BUILD, PROOFS),
+    "hdr": (HDR_HERE, HDR_BUILD, HDR_PROOFS),
+}
+
+
+def depth_of(folder, sby_file, task):
     """Read the depth option that applies to a task."""
     depth = None
-    for line in (HERE / sby_file).read_text().splitlines():
+    for line in (folder / sby_file).read_text().splitlines():
         match = re.match(r"\s*(?:(\w+):\s*)?depth\s+(\d+)", line)
         if match and match.group(1) in (None, task):
             depth = int(match.group(2))
     return depth
 
 
-def run_proof(sby_file, task, meaning, timeout):
+def run_proof(folder, build, sby_file, task, meaning, timeout):
     name = f"{Path(sby_file).stem}_{task}"
-    work = BUILD / name
-    log_path = BUILD / f"{name}.log"
+    work = build / name
+    log_path = build / f"{name}.log"
     start = time.time()
     with open(log_path, "w") as log:
         try:
-            code = subprocess.run(["sby", "-f", "-d", str(work), sby_file, task], cwd=HERE,
+            code = subprocess.run(["sby", "-f", "-d", str(work), sby_file, task], cwd=folder,
                                   stdout=log, stderr=subprocess.STDOUT, timeout=timeout).returncode
         except subprocess.TimeoutExpired:
             code = "timeout"
@@ -54,9 +76,9 @@ def run_proof(sby_file, task, meaning, timeout):
     if passed and meaning == "proved":
         result = "proved (unbounded)"
     elif passed and meaning == "bounded":
-        result = f"no failure within depth {depth_of(sby_file, task)} (bounded)"
+        result = f"no failure within depth {depth_of(folder, sby_file, task)} (bounded)"
     elif passed:
-        result = f"every cover point reached within depth {depth_of(sby_file, task)}"
+        result = f"every cover point reached within depth {depth_of(folder, sby_file, task)}"
     elif code == "timeout":
         result = f"undecided after {timeout} s"
     else:
@@ -64,20 +86,16 @@ def run_proof(sby_file, task, meaning, timeout):
     return name, passed, result, details, time.time() - start, log_path
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--jobs", type=int, default=3)
-    parser.add_argument("--timeout", type=int, default=1800, help="seconds per proof")
-    parser.add_argument("--only", help="run proofs whose name contains this text")
-    args = parser.parse_args()
-
-    BUILD.mkdir(parents=True, exist_ok=True)
-    proofs = [p for p in PROOFS if not args.only or args.only in f"{Path(p[0]).stem}_{p[1]}"]
+def run_block(block, args):
+    """Run one block's proofs and return the pass and fail counts."""
+    folder, build, proofs = BLOCKS[block]
+    build.mkdir(parents=True, exist_ok=True)
+    proofs = [p for p in proofs if not args.only or args.only in f"{Path(p[0]).stem}_{p[1]}"]
     print(f"formal: {len(proofs)} proofs, {args.jobs} at a time", flush=True)
 
     passed = failed = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_proof, *proof, args.timeout) for proof in proofs]
+        futures = [pool.submit(run_proof, folder, build, *proof, args.timeout) for proof in proofs]
         for future in futures:
             name, ok, result, details, seconds, log_path = future.result()
             print(f"formal: {name}: {result} ({seconds:.0f} s)", flush=True)
@@ -88,6 +106,26 @@ def main():
             else:
                 failed += 1
                 print(f"  FAIL, see {log_path.relative_to(ROOT)}")
+    return passed, failed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per proof")
+    parser.add_argument("--only", help="run proofs whose name contains this text")
+    parser.add_argument("--block", default=os.environ.get("BLOCK", "all"), choices=["all", *BLOCKS])
+    args = parser.parse_args()
+
+    # Run the blocks one after the other
+    blocks = list(BLOCKS) if args.block == "all" else [args.block]
+    passed = failed = 0
+    for block in blocks:
+        if len(blocks) > 1:
+            print(f"formal: {block} block", flush=True)
+        block_passed, block_failed = run_block(block, args)
+        passed += block_passed
+        failed += block_failed
     if passed + failed == 0:
         print("formal: no proof ran")
         failed = 1

@@ -35,6 +35,12 @@ hang.
        written exactly once and in order (depth 30).
      - Their unbounded proofs did not finish within 30 minutes. The bank rule
        and the event slot rule are proved without a bound (``make formal``).
+   * - In the HDR block, the statistics bins are checked to add up to the
+       pixels counted only to depth 7 (``make formal``).
+     - Induction on the 64-bin sum did not finish in 10 minutes, and the
+       bounded check slows sharply past depth 7. Each bin's own count is proved
+       without a bound, and since every pixel falls in exactly one bin, the
+       sum follows. The sum is also asserted in every simulation.
    * - The frame pyramid test runs on Verilator, not on the default
        simulator.
      - The default simulator was more than three times slower on the first

@@ -606,3 +606,51 @@ it, and ``last`` marks beat 16.
    * - 16
      - ``FRAME_ID`` zero-extended to 32 bits, saturated count, dark count,
        pixel count.
+
+Formal proofs
+-------------
+
+``make formal`` (``BLOCK=hdr``) proves four properties in SymbiYosys on the
+``MAX_WIDTH`` 16 build, with the harnesses of ``dv/tests/hdr/formal``. The
+write DMA's buffer RAM returns free data there, since no property depends on
+pixel values. Each property is also a concurrent assertion in the unit's
+bound checker, so it runs in every simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 20 15
+
+   * - Property
+     - Proof
+     - Result
+     - Checker
+   * - No read of frame n + 1 starts before the last write response of
+       frame n, and done follows the last response
+     - Frame control with the write DMA as free inputs that keep the write
+       DMA's frame rules. A second proof shows the write DMA keeps them: idle
+       and done only with no burst open, done and addresses only inside a
+       frame.
+     - both proved, no depth bound
+     - ``a_start_responses``, ``a_read_start_write_start``,
+       ``a_done_responses``
+   * - Every write burst carries awlen + 1 beats, wlast on the last, in
+       address order
+     - Write DMA alone, free frames, pixels and memory handshakes, one burst
+       followed at random
+     - proved, no depth bound
+     - ``a_wlast``, ``a_w_has_address``
+   * - Each bin holds the output pixels that fell in it since the frame
+       start, so the bins add up to the pixels counted
+     - Statistics unit, one bin chosen at random
+     - proved, no depth bound. The sum itself is checked to depth 7 only.
+     - ``a_bin_counts``, ``a_bins_add_up_pixels``
+   * - No curve write lands in a bank that the running frame or a queued
+       frame names
+     - Register block, curve banks and frame control, free register port and
+       DMA status
+     - proved, no depth bound
+     - ``a_bank_free``, ``a_bank_free_landing``
+
+The frame ordering proof ends at the read start (``rd.start``). The read DMA
+begins a frame's row walks only at that pulse, so its first AR of the frame
+comes later, but the read DMA itself is not part of the proof.

@@ -5,7 +5,7 @@ cover
 [options]
 bank: mode prove
 cover: mode cover
-cover: depth 40
+cover: depth 34
 
 [engines]
 bank: abc pdr

@@ -18,7 +18,6 @@ module sqb_hdr_stats_prop
     input logic [COUNT_W-1:0] pixel_count
 );
   localparam int unsigned COUNT_DELAY = 2;
-
   localparam int unsigned BIN_W = $clog2(HIST_BINS);
 
   logic [COUNT_DELAY-1:0] valid_pipe;

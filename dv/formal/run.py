@@ -24,11 +24,6 @@ PROOFS = [
     ("sqb_event.sby", "slots", "proved"),
     ("sqb_event.sby", "order_bmc", "bounded"),
     ("sqb_event.sby", "cover", "covered"),
-    ("sqb_hdr_ctrl.sby", "prove", "proved"),
-    ("sqb_hdr_ctrl.sby", "cover", "covered"),
-    ("sqb_hdr_stats.sby", "read", "proved"),
-    ("sqb_hdr_stats.sby", "sum_bmc", "bounded"),
-    ("sqb_hdr_stats.sby", "cover", "covered"),
 ]
 
 HDR_PROOFS = [
@@ -42,6 +37,10 @@ HDR_PROOFS = [
     ("sqb_hdr_stats.sby", "cover", "covered"),
     ("sqb_hdr_host.sby", "bank", "proved"),
     ("sqb_hdr_host.sby", "cover", "covered"),
+    ("sqb_hdr_ctrl_rules.sby", "prove", "proved"),
+    ("sqb_hdr_ctrl_rules.sby", "cover", "covered"),
+    ("sqb_hdr_stats_read.sby", "read", "proved"),
+    ("sqb_hdr_stats_read.sby", "cover", "covered"),
 ]
 
 # Proof folder, build folder and proofs of each block

@@ -1,6 +1,6 @@
 // Frame control proof harness
 
-module sqb_hdr_ctrl_formal
+module sqb_hdr_ctrl_rules_formal
   import sqb_hdr_pkg::*;
 (
     input logic clk,

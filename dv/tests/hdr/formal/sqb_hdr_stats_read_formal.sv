@@ -1,6 +1,6 @@
 // Statistics proof harness
 
-module sqb_hdr_stats_formal
+module sqb_hdr_stats_read_formal
   import sqb_hdr_pkg::*;
 (
     input logic clk,
@@ -63,13 +63,12 @@ module sqb_hdr_stats_formal
     end
   end
 
-  bind sqb_hdr_stats sqb_hdr_stats_prop u_stats_prop (
+  bind sqb_hdr_stats sqb_hdr_stats_read_prop u_stats_prop (
       .clk         (clk),
       .rst_n       (rst_n),
       .update_valid(update_valid),
       .update_bin  (update_bin),
       .update_value(update_value),
-      .histogram   (histogram),
-      .pixel_count (pixel_count)
+      .histogram   (histogram)
   );
 endmodule

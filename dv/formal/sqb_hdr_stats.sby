@@ -1,32 +1,0 @@
-[tasks]
-read prove
-sum_bmc
-cover
-
-[options]
-read: mode prove
-read: depth 6
-sum_bmc: mode bmc
-sum_bmc: depth 8
-cover: mode cover
-cover: depth 8
-
-[engines]
-read: smtbmc bitwuzla
-sum_bmc: smtbmc bitwuzla
-cover: smtbmc bitwuzla
-
-[script]
-read_slang --top sqb_hdr_stats_formal sqb_hdr_pkg.sv sqb_hdr_cfg_if.sv sqb_hdr_count_if.sv sqb_hdr_out_if.sv sqb_hdr_stats_if.sv sqb_hdr_stats.sv sqb_hdr_stats_prop.sv sqb_hdr_stats_formal.sv
-prep -top sqb_hdr_stats_formal
-read: chformal -assert -remove c:*p_sum_*
-
-[files]
-../../rtl/hdr/sqb_hdr_pkg.sv
-../../rtl/hdr/sqb_hdr_cfg_if.sv
-../../rtl/hdr/sqb_hdr_count_if.sv
-../../rtl/hdr/sqb_hdr_out_if.sv
-../../rtl/hdr/sqb_hdr_stats_if.sv
-../../rtl/hdr/sqb_hdr_stats.sv
-sqb_hdr_stats_prop.sv
-sqb_hdr_stats_formal.sv

@@ -685,8 +685,8 @@ it, and ``last`` marks beat 16.
 Formal proofs
 -------------
 
-``make formal`` (``BLOCK=hdr``) proves four properties in SymbiYosys on the
-``MAX_WIDTH`` 16 build, with the harnesses of ``dv/tests/hdr/formal``. The
+``make formal`` (``BLOCK=hdr``) proves four properties of the architecture
+in SymbiYosys on the ``MAX_WIDTH`` 16 build, with the harnesses of ``dv/tests/hdr/formal``. The
 write DMA's buffer RAM returns free data there, since no property depends on
 pixel values. Each property is also a concurrent assertion in the unit's
 bound checker, so it runs in every simulation.
@@ -725,6 +725,13 @@ bound checker, so it runs in every simulation.
        DMA status
      - proved, no depth bound
      - ``a_bank_free``, ``a_bank_free_landing``
+
+Two more proofs cover unit rules. Frame control alone, on the ``MAX_WIDTH``
+256 build, keeps its output beats at or below 64, starts only with the write
+side idle, pulses the three starts together, takes and issues only by its
+rules, and keeps its slots inside the frame (``sqb_hdr_ctrl_rules``, proved
+by induction). The statistics unit never reads a stale count for a bin that
+is being written (``sqb_hdr_stats_read``, proved by induction).
 
 The frame ordering proof ends at the read start (``rd.start``). The read DMA
 begins a frame's row walks only at that pulse, so its first AR of the frame

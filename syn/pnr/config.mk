@@ -37,6 +37,11 @@ export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timing.tcl
 # Repair hold once more after global route, past the first pass's buffer budget
 export POST_GLOBAL_ROUTE_TCL = $(DESIGN_DIR)/hold_repair.tcl
 
+# Repair hold again on the routed design where the floorplan file sets a margin for it
+ifneq ($(ROUTED_HOLD_MARGIN),)
+export POST_DETAIL_ROUTE_TCL = $(DESIGN_DIR)/routed_hold.tcl
+endif
+
 # Report each corner and the wiring at the end
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/signoff.tcl
 

@@ -66,7 +66,39 @@ the map placement functions. RAMs are reached only through two wrappers.
 ``sqb_ram_1p`` maps single-port arrays above 4,096 bits to the PDK's
 macros and keeps smaller ones in flops. ``sqb_ram_2p`` maps one-read
 one-write arrays of 17 to 64 rows and at least 2,048 bits to 64x64 register
-files. FIFOs and skid buffers are ``sqb_fifo`` and ``sqb_skid``.
+files. FIFOs and skid buffers are ``sqb_fifo`` and ``sqb_skid``, and a FIFO
+too deep for flops is ``sqb_ram_fifo``, described below.
+
+RAM FIFO
+--------
+
+``sqb_ram_fifo`` keeps ``DEPTH`` entries in a ``sqb_ram_2p`` and three more in
+flops at its head, which read ahead, so ``out_data`` comes from a flop. It
+holds ``DEPTH + 3`` entries in all, or fewer where ``count`` is too narrow for
+that (a ``DEPTH`` of 1 or 2). ``count`` is a register of the entries held in
+the RAM, on their way out of it and at the head together. Its users take their
+idle and empty flags from it.
+
+The RAM read takes a cycle. A read is started whenever the RAM holds an entry
+and the head entries plus the read in flight number fewer than three, which
+is decided from registered counts alone, so the consumer's ``out_ready``
+never reaches the RAM's pins, and still passes one entry per cycle with the
+consumer always ready. ``in_ready`` is registered too: it drops only when the
+RAM is full (and, in the shallow case, when the count is at its top). A push
+and a pop in the same cycle are taken at every occupancy below the full one.
+A row is read only after the cycle that wrote it, and a full RAM takes no
+write, so the RAM never reads the row being written, whose result its model
+leaves undefined.
+
+The three head entries are filled in turn and a pop only moves the head
+index, so ``out_ready`` reaches no wide enable. ``out_data`` is the entry at
+the head index, chosen by that register. With ``BYPASS`` set, an entry
+pushed while the RAM is empty and no read from it is on its way goes
+straight to the head and shows in the next cycle. Without it every entry
+passes the RAM and shows three cycles after its push, and ``in_data`` reaches
+no flop of the head. The bound checker ``sqb_ram_fifo_chk`` checks the
+handshakes, the RAM rows, the counts and the order of the data of every
+instance.
 
 Issue pipeline
 --------------
@@ -194,18 +226,16 @@ word is merged in the cycle after its read. A request reaches the sub-banks
 one cycle after it is accepted at the earliest, and the port is idle at most
 six cycles after its last request.
 
-The luma fill holds returning beats in a FIFO of 64 beats of 128 bits in
-two 64x64 register files. Its depth is the fill's credit count, since the
-fill asks for a burst only when every beat of it has room. At stride 2 the
-ring takes 0.25 beats per cycle against a DMA read latency of about 125
-cycles, so about 32 beats must be in flight to hold the plane rate. The other
-32 let the fill fetch the first rows of the next channel group while the
-current group ends. The register file read is registered, so three flop
-entries at the head read ahead. A RAM read is issued whenever the RAM holds a
-beat and the head entries plus the read in flight number fewer than three,
-which keeps one beat per cycle. A row is read only after the cycle that wrote
-it and a full RAM takes no write, so the undefined read of a row being
-written cannot occur. A popped beat returns its credit one cycle later.
+The luma fill holds returning beats in a ``sqb_ram_fifo`` of 64 beats of 128
+bits in two 64x64 register files, with three more at its head. Its depth is
+the fill's credit count, since the fill asks for a burst only when every
+beat of it has room. At stride 2 the ring takes 0.25 beats per cycle against
+a DMA read latency of about 125 cycles, so about 32 beats must be in flight
+to hold the plane rate. The other 32 let the fill fetch the first rows of the
+next channel group while the current group ends. The FIFO's bypass is off,
+so the DMA's response data reaches only the RAM and no flop of the head, and
+a beat is ready three cycles after it arrives. The fill is idle only when the
+FIFO's count is zero. A popped beat returns its credit one cycle later.
 
 The fill shifts each ring row so that its byte 0 lands in column 0 and places
 the quads in a two-entry write queue. The sub-bank grant moves only the
@@ -306,20 +336,16 @@ same rule.
 
 The request queue must hold every pixel that the credits let into flight,
 because the destination port can refuse requests for as long as the
-read-merge-writes of later groups last. Its depth is therefore
-``POST_CREDITS`` (32), and a shallower queue would need fewer credits. If
-you change ``POST_CREDITS``, keep it a power of two, because the queue
-pointers wrap without a compare.
+read-merge-writes of later groups last. Its RAM depth is therefore
+``POST_CREDITS`` (32), and a shallower queue would need fewer credits. The
+queue holds three more entries at its head, which the credits never use.
 
-The queue keeps its entries in a one-read one-write RAM (``sqb_ram_2p``)
-and two more in flops in front of it. The two flop entries are used in turn,
-so a pop only moves the head index and the destination ready never reaches
-their wide enables. A RAM read is started whenever the flops will have
-room for its result in the next cycle, counting the head that leaves in this
-cycle, and this keeps one request per cycle flowing out of a full queue. An entry skips the RAM
-when the RAM is empty and no read from it is on its way. A full RAM takes no
-write, so a write never meets a read of its own row, whose result the macro
-leaves undefined.
+The queue is a ``sqb_ram_fifo`` with its bypass on, so a request reaches the
+head one cycle after it is queued while the RAM is empty. A pop only moves
+the head index, so the destination ready never reaches the wide enables of
+the head entries, and the RAM reads are decided from registered counts, so
+it never reaches the RAM either. Post-processing is busy while the queue's
+count is not zero.
 
 .. list-table::
    :header-rows: 1
@@ -329,7 +355,7 @@ leaves undefined.
      - Default size
      - Where and why
    * - Request queue
-     - 32 x 308 bits, with 2 x 308 in flops
+     - 32 x 308 bits, with 3 x 308 in flops
      - Five 64x64 register files side by side, each half used, because
        ``sqb_ram_2p`` maps onto that macro alone. Every entry carries a
        full SCORE payload of 256 bits.

@@ -43,9 +43,9 @@ hang.
    * - ``make elab`` warns (SV-217) at lines of the post-processing packer and
        the scratchpad destination port that read a register file.
      - The register file's simulation model returns x on a read of the row
-       written in the same cycle. No queue makes that read, which the
-       assertion ``a_queue_rows`` checks, and the warnings go when the model
-       returns data instead.
+       written in the same cycle. No ``sqb_ram_fifo`` makes that read, which
+       the assertion ``a_ram_rows`` of its bound checker checks, and the
+       warnings go when the model returns data instead.
    * - Before layout, flops on paths from input ports miss hold by up to
        15.7 ps in ``make synth`` (-2,701 ps in total).
      - Synthesis does not repair hold. Every unit's layout repairs it and

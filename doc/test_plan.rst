@@ -7,7 +7,11 @@ specification. Every top-level test posts jobs as firmware would, then
 compares events, candidate records and the maps read through the debug
 window with what the model returns for the same network and input. Bound
 checker modules (``dv/checkers/sqb_<unit>_chk.sv``) assert the invariants in
-every test, and the hardest units also have tests of their own.
+every test, and the hardest units also have tests of their own. The RAM FIFO
+(``sqb_ram_fifo``) has one too, ``test_ram_fifo``, run at the shapes of the
+luma beat buffer and the packer queue with and without its bypass, and its
+checker (``dv/checkers/sqb_ram_fifo_chk.sv``) is bound to every instance in
+the unit and top-level tests.
 
 This page lists what the tests must exercise. Each row names a feature, a
 corner case or an invariant, the test that exercises it and its cover point.

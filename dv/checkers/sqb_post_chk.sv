@@ -2,9 +2,7 @@
 
 module sqb_post_chk
   import sqb_pkg::*;
-#(
-    localparam int unsigned QUEUE_PTR_W = $clog2(POST_CREDITS)
-) (
+(
     input logic clk,
     input logic rst_n,
     input logic flush,
@@ -19,12 +17,6 @@ module sqb_post_chk
     input logic post_idle,
     input logic queue_push,
     input logic queue_ready,
-    input logic queue_ram_write,
-    input logic queue_ram_read,
-    input logic [QUEUE_PTR_W-1:0] queue_write_ptr,
-    input logic [QUEUE_PTR_W-1:0] queue_read_ptr,
-    input logic [1:0] queue_ahead,
-    input logic queue_fill,
     input logic dst_valid,
     input logic dst_ready,
     input logic dst_bank,
@@ -46,18 +38,6 @@ module sqb_post_chk
   // Check the request queue never overruns
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n || flush) queue_push |-> queue_ready);
-
-  // Check the queue RAM never reads the row it writes
-  a_queue_rows :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      queue_ram_write && queue_ram_read |-> queue_write_ptr != queue_read_ptr);
-
-  // Check the read-ahead flops never overfill
-  a_queue_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) queue_ahead <= 2'd2);
-
-  a_queue_fill :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) queue_fill |-> queue_ahead != 2'd2);
 
   // Check the destination request holds while refused
   a_dst_hold :

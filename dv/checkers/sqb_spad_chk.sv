@@ -27,13 +27,6 @@ module sqb_spad_chk
     input logic rsp_valid,
     input logic fill_room,
     input logic [6:0] fill_credits,
-    input logic beat_push,
-    input logic beat_read,
-    input logic [5:0] beat_write_ptr,
-    input logic [5:0] beat_read_ptr,
-    input logic [6:0] beat_ram_count,
-    input logic [1:0] beat_head_count,
-    input logic beat_read_pending,
     input logic fill_write_valid,
     input logic fill_write_grant,
     input logic [LINE_W-1:0] fill_write_line,
@@ -106,22 +99,6 @@ module sqb_spad_chk
 
   a_fill_credits :
   assert property (@(posedge clk) disable iff (!rst_n) fill_credits <= 7'(FILL_BEATS));
-
-  // Check the beat FIFO never reads the row being written
-  a_beat_read_write :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      beat_read && beat_push |-> beat_read_ptr != beat_write_ptr);
-
-  // Check the beat RAM and its head stage stay within their sizes
-  a_beat_ram_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_ram_count <= 7'(FILL_BEATS));
-
-  a_beat_head_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      3'(beat_head_count) + 3'(beat_read_pending) <= 3'd3);
-
-  a_beat_read_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_read |-> beat_ram_count != '0);
 
   // Check a refused ring write holds its quad
   a_fill_write_hold :

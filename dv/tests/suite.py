@@ -2,11 +2,24 @@
 
 DEFAULT = ["rtl/sqb_default.f", "rtl/macro_models.f"]
 
+# Bound to every sqb_ram_fifo of the design under test
+RAM_FIFO_CHECKERS = ["dv/checkers/sqb_ram_fifo_chk.sv", "dv/checkers/sqb_ram_fifo_bind.sv"]
+
+# Shapes of the RAM FIFO unit test: the luma beat buffer, the packer queue, each with and without
+# the bypass, and a FIFO too shallow for its count to reach DEPTH + 3
+RAM_FIFO_SHAPES = [
+    ("spad", 128, 64, 0),
+    ("spad_bypass", 128, 64, 1),
+    ("post", 308, 32, 1),
+    ("post_no_bypass", 308, 32, 0),
+    ("small", 8, 2, 1),
+]
+
 CHECKERS = [f"dv/checkers/sqb_{unit}_{kind}.sv"
             for unit in ("host", "seq", "dma", "wbuf", "spad", "array", "post")
             for kind in ("chk", "bind")] + [
     f"dv/checkers/sqb_{unit}_cov.sv" for unit in ("top", "host", "seq", "dma", "array", "post")
-] + ["dv/checkers/sqb_cover_bind.sv"]
+] + ["dv/checkers/sqb_cover_bind.sv"] + RAM_FIFO_CHECKERS
 
 SUITE = [
     {
@@ -20,6 +33,17 @@ SUITE = [
         "top": "sqb_fifo",
         "filelists": ["rtl/common.f"],
     },
+] + [
+    {
+        "name": f"ram_fifo_{name}",
+        "tests": "dv/tests/unit/common/test_ram_fifo.py",
+        "top": "sqb_ram_fifo_tb",
+        "filelists": ["rtl/common.f", "rtl/macro_models.f"],
+        "sources": RAM_FIFO_CHECKERS + ["dv/tests/unit/common/sqb_ram_fifo_tb.sv"],
+        "defines": [f"SQB_FIFO_WIDTH={width}", f"SQB_FIFO_DEPTH={depth}", f"SQB_FIFO_BYPASS={bypass}"],
+    }
+    for name, width, depth, bypass in RAM_FIFO_SHAPES
+] + [
     {
         "name": "array",
         "tests": "dv/tests/unit/array/test_array.py",
@@ -33,7 +57,7 @@ SUITE = [
         "tests": "dv/tests/unit/post/test_post.py",
         "top": "sqb_post_tb",
         "filelists": ["rtl/common.f", "rtl/macro_models.f", "rtl/post/post.f"],
-        "sources": ["dv/checkers/sqb_post_chk.sv", "dv/checkers/sqb_post_bind.sv",
+        "sources": ["dv/checkers/sqb_post_chk.sv", "dv/checkers/sqb_post_bind.sv", *RAM_FIFO_CHECKERS,
                     "dv/tests/unit/post/sqb_post_tb.sv"],
     },
     {
@@ -41,7 +65,7 @@ SUITE = [
         "tests": "dv/tests/unit/spad/test_spad.py",
         "top": "sqb_spad_tb",
         "filelists": ["rtl/common.f", "rtl/macro_models.f", "rtl/spad/spad.f"],
-        "sources": ["dv/checkers/sqb_spad_chk.sv", "dv/checkers/sqb_spad_bind.sv",
+        "sources": ["dv/checkers/sqb_spad_chk.sv", "dv/checkers/sqb_spad_bind.sv", *RAM_FIFO_CHECKERS,
                     "dv/tests/unit/spad/sqb_spad_tb.sv"],
     },
     {

@@ -73,7 +73,7 @@ module sqb_post_pack
   logic head_valid;
   pack_entry_t head;
   logic head_pop;
-  logic queue_busy;
+  logic [$clog2(POST_CREDITS + 1)-1:0] queue_count;
 
   logic out_valid;
   logic out_free;
@@ -161,9 +161,10 @@ module sqb_post_pack
   end
 
   // Queue requests; credits keep the queue from filling
-  sqb_post_queue #(
-      .WIDTH($bits(pack_entry_t)),
-      .DEPTH(POST_CREDITS)
+  sqb_ram_fifo #(
+      .WIDTH ($bits(pack_entry_t)),
+      .DEPTH (POST_CREDITS),
+      .BYPASS(1'b1)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n && !flush),
@@ -173,7 +174,7 @@ module sqb_post_pack
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data (head),
-      .busy     (queue_busy)
+      .count    (queue_count)
   );
 
   assign out_free = !out_valid || dst.ready;
@@ -226,5 +227,5 @@ module sqb_post_pack
   assign dst.mask = out_mask;
 
   assign retired = dst.valid && dst.ready;
-  assign busy = entry_valid || queue_busy || out_valid;
+  assign busy = entry_valid || (queue_count != '0) || out_valid;
 endmodule

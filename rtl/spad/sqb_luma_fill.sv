@@ -65,6 +65,7 @@ module sqb_luma_fill
   logic fifo_out_valid;
   logic fifo_pop;
   logic [AXI_DW-1:0] fifo_head;
+  logic [CREDIT_W-1:0] fifo_count;
   logic fifo_empty;
   logic popped;
   logic fifo_rst_n;
@@ -183,9 +184,11 @@ module sqb_luma_fill
 
   assign fifo_rst_n = rst_n && !flush;
 
-  sqb_beat_fifo #(
-      .WIDTH(AXI_DW),
-      .DEPTH(FILL_BEATS)
+  // Beats go through the RAM, so the response data reaches no flop of the head
+  sqb_ram_fifo #(
+      .WIDTH (AXI_DW),
+      .DEPTH (FILL_BEATS),
+      .BYPASS(1'b0)
   ) u_beats (
       .clk      (clk),
       .rst_n    (fifo_rst_n),
@@ -195,8 +198,10 @@ module sqb_luma_fill
       .out_valid(fifo_out_valid),
       .out_ready(fifo_pop),
       .out_data (fifo_head),
-      .empty    (fifo_empty)
+      .count    (fifo_count)
   );
+
+  assign fifo_empty  = (fifo_count == '0);
 
   // Shape the row being emitted
   // The span of a row is registered a cycle after its address moves. It is read only once the

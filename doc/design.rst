@@ -74,8 +74,9 @@ RAM FIFO
 
 ``sqb_ram_fifo`` keeps ``DEPTH`` entries in a ``sqb_ram_2p`` and three more in
 flops at its head, which read ahead, so ``out_data`` comes from a flop. It
-holds ``DEPTH + 3`` entries in all, or fewer where ``count`` is too narrow for
-that (a ``DEPTH`` of 1 or 2). ``count`` is a register of the entries held in
+holds ``DEPTH + 3`` entries in all, or the most that ``count`` can show where
+that is fewer, which happens only for a ``DEPTH`` just below a power of two
+(1 to 3, 5 to 7, 13 to 15, 29 to 31 and so on). ``count`` is a register of the entries held in
 the RAM, on their way out of it and at the head together. Its users take their
 idle and empty flags from it.
 
@@ -85,7 +86,9 @@ is decided from registered counts alone, so the consumer's ``out_ready``
 never reaches the RAM's pins, and still passes one entry per cycle with the
 consumer always ready. ``in_ready`` is registered too: it drops only when the
 RAM is full (and, in the shallow case, when the count is at its top). A push
-and a pop in the same cycle are taken at every occupancy below the full one.
+and a pop in the same cycle are taken at every occupancy below the full one,
+except for the cycle or two in which the RAM is full while the head still
+reads ahead, which only a burst into a nearly full FIFO meets.
 A row is read only after the cycle that wrote it, and a full RAM takes no
 write, so the RAM never reads the row being written, whose result its model
 leaves undefined.

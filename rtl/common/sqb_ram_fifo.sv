@@ -17,8 +17,8 @@ module sqb_ram_fifo #(
     output logic [COUNT_W-1:0] count       // entries held, RAM and head together
 );
   // The RAM holds DEPTH entries and three flop entries at the head read ahead, because the RAM
-  // read takes a cycle and is decided from registered counts alone. The count is capped where
-  // its width cannot reach DEPTH + 3, which only very shallow FIFOs meet.
+  // read takes a cycle and is decided from registered counts alone. The entries are capped where
+  // the count's width cannot reach DEPTH + 3, which a DEPTH just below a power of two meets.
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned HEAD_DEPTH = 3;
   localparam int unsigned MAX_COUNT = (1 << COUNT_W) - 1;

@@ -6,13 +6,14 @@ DEFAULT = ["rtl/sqb_default.f", "rtl/macro_models.f"]
 RAM_FIFO_CHECKERS = ["dv/checkers/sqb_ram_fifo_chk.sv", "dv/checkers/sqb_ram_fifo_bind.sv"]
 
 # Shapes of the RAM FIFO unit test: the luma beat buffer, the packer queue, each with and without
-# the bypass, and a FIFO too shallow for its count to reach DEPTH + 3
+# the bypass, and a depth just below a power of two, whose count cannot reach DEPTH + 3 and whose
+# pointers wrap at a compare. All of them map onto register files, as every instance in the builds does.
 RAM_FIFO_SHAPES = [
     ("spad", 128, 64, 0),
     ("spad_bypass", 128, 64, 1),
     ("post", 308, 32, 1),
     ("post_no_bypass", 308, 32, 0),
-    ("small", 8, 2, 1),
+    ("capped", 72, 31, 1),
 ]
 
 CHECKERS = [f"dv/checkers/sqb_{unit}_{kind}.sv"

@@ -12,20 +12,6 @@ hang.
 
    * - Issue
      - Reason
-   * - The scratchpad unit misses hold at the fast corner by 22.4 ps on
-       output ports (``vec_cmd`` and the other array-side outputs). Every
-       other layout target is met: setup +352.0 ps slow and +845.1 ps fast,
-       hold +66.2 ps slow, every net routed, no router DRC violation
-       (``make pnr PNR_UNIT=spad``). Its routed netlist proves equal to the
-       RTL (``make equiv PNR_UNIT=spad``).
-     - Its ports are timed against one clock latency (320 ps) at both
-       corners, while its registers' clock tree is about twice as deep at the
-       slow corner as at the fast one, and shallower at the fast corner after
-       routing than hold repair saw. An earlier run at the same latency met
-       fast-corner hold (+10.5 ps) and missed slow-corner setup by 5.7 ps on
-       an input path that the RTL has since fixed. A port clock that follows
-       the unit's own tree at each corner is expected to clear both. The
-       release waits for this.
    * - No test covers the WBUF_ROWS layer check (plan point
        ``c_reject_wbuf_rows``).
      - The WINDOW check rejects every layer that would fail it in every

@@ -1,0 +1,214 @@
+# Port monitor and channel holds
+
+import itertools
+import random
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.triggers import Event, RisingEdge
+from sqbtb.dram import random_pauses
+
+
+@dataclass
+class Request:
+    cycle: int
+    address: int
+    beats: int
+
+
+def high(signal):
+    return str(signal.value) == "1"
+
+
+class PortMonitor:
+    """Handshakes on the memory and register ports, counted in clock cycles"""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.dut = bench.dut
+        self.cycle = 0
+        self.hooks = []
+        self.clear()
+        cocotb.start_soon(self._run())
+
+    def clear(self):
+        self.ar = []
+        self.ar_requests = []
+        self.aw = []
+        self.aw_requests = []
+        self.r_errors = []
+        self.r_beats = 0
+        self.r_last = []
+        self.w_beats = []
+        self.b = []
+        self.b_resp = []
+        self.lite_aw = []
+        self.irq_rises = []
+        self.r_cycles = 0
+        self.r_ready_low = 0
+        self._ar_waiting = False
+        self._aw_waiting = False
+        self._irq = False
+
+    async def _run(self):
+        dut = self.dut
+        edge = RisingEdge(dut.clk)
+        while True:
+            await edge
+            self.cycle += 1
+            if not high(dut.rst_n):
+                self._ar_waiting = False
+                self._aw_waiting = False
+                self._irq = False
+                continue
+            cycle = self.cycle
+
+            # Memory port read side
+            if high(dut.m_axi_arvalid):
+                if not self._ar_waiting:
+                    self.ar_requests.append(cycle)
+                if high(dut.m_axi_arready):
+                    self.ar.append(Request(cycle, int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value) + 1))
+                    self._ar_waiting = False
+                else:
+                    self._ar_waiting = True
+            if high(dut.m_axi_rvalid):
+                self.r_cycles += 1
+                if high(dut.m_axi_rready):
+                    self.r_beats += 1
+                    if str(dut.m_axi_rresp.value) != "00":
+                        self.r_errors.append(cycle)
+                    if high(dut.m_axi_rlast):
+                        self.r_last.append(cycle)
+                else:
+                    self.r_ready_low += 1
+
+            # Memory port write side
+            if high(dut.m_axi_awvalid):
+                if not self._aw_waiting:
+                    self.aw_requests.append(cycle)
+                if high(dut.m_axi_awready):
+                    self.aw.append(Request(cycle, int(dut.m_axi_awaddr.value), int(dut.m_axi_awlen.value) + 1))
+                    self._aw_waiting = False
+                else:
+                    self._aw_waiting = True
+            if high(dut.m_axi_wvalid) and high(dut.m_axi_wready):
+                self.w_beats.append((cycle, high(dut.m_axi_wlast)))
+            if high(dut.m_axi_bvalid) and high(dut.m_axi_bready):
+                self.b.append(cycle)
+                self.b_resp.append(int(dut.m_axi_bresp.value))
+
+            # Register port and interrupt
+            if high(dut.s_axil_awvalid) and high(dut.s_axil_awready):
+                self.lite_aw.append((cycle, int(dut.s_axil_awaddr.value)))
+            irq = high(dut.irq)
+            if irq and not self._irq:
+                self.irq_rises.append(cycle)
+            self._irq = irq
+
+            for hook in list(self.hooks):
+                hook(self)
+
+    # Derived counts
+
+    def reads_outstanding(self):
+        return len(self.ar) - len(self.r_last)
+
+    def writes_outstanding(self):
+        return len(self.aw) - len(self.b)
+
+    def writes_open(self):
+        """Write bursts whose address is out and whose last beat is not"""
+        return len(self.aw) - sum(1 for _, last in self.w_beats if last)
+
+    def beats_in_open_burst(self):
+        count = 0
+        for _, last in reversed(self.w_beats):
+            if last:
+                break
+            count += 1
+        return count
+
+    def settled_at(self, cycle):
+        """Problems if any burst handshaken by cycle lacks its last beat or response by then"""
+        problems = []
+        reads = sum(1 for r in self.ar if r.cycle <= cycle)
+        last_beats = sum(1 for c in self.r_last if c <= cycle)
+        if reads != last_beats:
+            problems.append(f"{reads - last_beats} read bursts without their last beat")
+        writes = [w for w in self.aw if w.cycle <= cycle]
+        beats = sum(1 for c, _ in self.w_beats if c <= cycle)
+        if beats != sum(w.beats for w in writes):
+            problems.append(f"{beats} W beats against {sum(w.beats for w in writes)} announced")
+        responses = sum(1 for c in self.b if c <= cycle)
+        if responses != len(writes):
+            problems.append(f"{len(writes) - responses} write bursts without a response")
+        return problems
+
+    def first_error(self):
+        errors = list(self.r_errors)
+        errors += [cycle for cycle, resp in zip(self.b, self.b_resp) if resp]
+        return min(errors) if errors else None
+
+    def reads_in(self, low, high_address, after=0):
+        return [r for r in self.ar if low <= r.address < high_address and r.cycle >= after]
+
+    def writes_in(self, low, high_address, after=0):
+        return [w for w in self.aw if low <= w.address < high_address and w.cycle >= after]
+
+    # Waiting on a condition
+
+    async def until(self, predicate, timeout=None, what="condition"):
+        """Return the cycle in which predicate(monitor) first holds after a clock edge"""
+        event = Event()
+        start = self.cycle
+        found = {}
+
+        def hook(monitor):
+            if predicate(monitor):
+                found["cycle"] = monitor.cycle
+                event.set()
+            elif timeout is not None and monitor.cycle - start > timeout:
+                found["cycle"] = None
+                event.set()
+            else:
+                return
+            monitor.hooks.remove(hook)
+
+        self.hooks.append(hook)
+        await event.wait()
+        if found["cycle"] is None:
+            raise AssertionError(f"{what} not seen within {timeout} cycles")
+        return found["cycle"]
+
+
+class ChannelHold:
+    """Holds a channel of the memory model not ready, then returns it to random stalls"""
+
+    def __init__(self, channel, probability, seed):
+        self.channel = channel
+        self.probability = probability
+        self.rng = random.Random(seed)
+
+    def _background(self):
+        if self.probability > 0:
+            return random_pauses(self.rng, self.probability)
+        return itertools.repeat(False)
+
+    def hold_for(self, cycles):
+        self.channel.set_pause_generator(itertools.chain(itertools.repeat(True, cycles), self._background()))
+
+    def hold(self):
+        self.channel.clear_pause_generator()
+        self.channel.pause = True
+
+    def release(self):
+        self.channel.set_pause_generator(self._background())
+
+
+def w_hold(bench, probability=0.2):
+    return ChannelHold(bench.dram.write_if.w_channel, probability, bench.seed * 31 + 3)
+
+
+def b_hold(bench, probability=0.3):
+    return ChannelHold(bench.dram.write_if.b_channel, probability, bench.seed * 37 + 5)

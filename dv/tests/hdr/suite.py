@@ -80,4 +80,10 @@ HDR_SUITE = [
     WINDOW,
     dict(WINDOW, name="hdr_window_narrow", filelists=NARROW),
     top("frames"),
+    top("host"),
+    top("errors"),
+    top("perf"),
+    top("narrow", filelists=NARROW),
+    # One full-size frame takes too long for the per-landing run
+    dict(top("perf", env=["HDR_LONG=1"], tier="long", sim="verilator", timeout=7200), name="hdr_top_perf_long"),
 ]

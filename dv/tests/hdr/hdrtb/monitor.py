@@ -28,6 +28,7 @@ class PortMonitor:
         self.dut = bench.dut
         self.cycle = 0
         self.hooks = []
+        self.latency = bench.dram.read_latency
         self.clear()
         cocotb.start_soon(self._run())
 
@@ -46,6 +47,7 @@ class PortMonitor:
         self.irq_rises = []
         self.r_cycles = 0
         self.r_ready_low = 0
+        self.r_withheld = 0
         self._ar_waiting = False
         self._aw_waiting = False
         self._irq = False
@@ -72,7 +74,11 @@ class PortMonitor:
                     self._ar_waiting = False
                 else:
                     self._ar_waiting = True
-            if high(dut.m_axi_rvalid):
+            rvalid = high(dut.m_axi_rvalid)
+            due = len(self.r_last) < len(self.ar) and self.ar[len(self.r_last)].cycle + self.latency < cycle
+            if due and not rvalid:
+                self.r_withheld += 1
+            if rvalid:
                 self.r_cycles += 1
                 if high(dut.m_axi_rready):
                     self.r_beats += 1

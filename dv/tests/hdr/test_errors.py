@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from sqbtb.regs import Resp
 
-from hdrtb import Interrupt, Stream, inject, make_value
+from hdrtb import Interrupt, Stream, inject, make_value, predict
 from hdrtb.frames import read_output
 from hdrtb.monitor import w_hold
 from hdrtb.regs import REGISTERS
@@ -60,7 +60,9 @@ async def error_then(dut, seed, stream, resp, then):
                                                       watchdog=600_000)
     frame_id = 0x3000 + 0x10 * seed
     failing = new_job(bench, rng, allocator, 48, 12, exposures=3, ref_enable=True, cfa=seed % 4, frame_id=frame_id)
-    queued = new_job(bench, rng, allocator, 32, 8, exposures=2, cfa=1, frame_id=frame_id + 1)
+    resume = then == "resume"
+    queued = new_job(bench, rng, allocator, 32, 8, exposures=2, cfa=1, frame_id=frame_id + 1, ref_enable=resume,
+                     ref_buffer=failing.place.streams["OUT"] if resume else None)
     following = new_job(bench, rng, allocator, 40, 10, exposures=3, ref_enable=True, cfa=2, frame_id=frame_id + 2)
     await load_curves(bench, [failing])
     await bench.program_globals(failing.globals_)
@@ -83,8 +85,10 @@ async def error_then(dut, seed, stream, resp, then):
     bench.dram.clear_errors()
     await bench.write("INT_STATUS", 0xF)
 
-    if then == "resume":
-        bench.log.info("RESUME runs the queued frame")
+    if resume:
+        bench.log.info("RESUME runs the queued frame on the failed frame's output as it is in memory")
+        queued.ref = read_output(bench, failing)
+        predict(queued)
         await bench.write("CTRL", RESUME)
         done = await bench.wait_frames(1)
         assert done["FRAME_ID"] == queued.frame.frame_id

@@ -1,9 +1,11 @@
 # HDR block bus errors, abort and reset
 
 import cocotb
+import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from sqbtb.regs import Resp
 
+from hdrmodel import natural_scene, run_frame
 from hdrtb import Interrupt, Stream, inject, make_value, predict
 from hdrtb.frames import read_output
 from hdrtb.monitor import w_hold
@@ -59,9 +61,12 @@ async def error_then(dut, seed, stream, resp, then):
     bench, monitor, rng, allocator = await open_bench(dut, seed, interrupts=Interrupt.FRAME_ERROR,
                                                       watchdog=600_000)
     frame_id = 0x3000 + 0x10 * seed
-    failing = new_job(bench, rng, allocator, 48, 12, exposures=3, ref_enable=True, cfa=seed % 4, frame_id=frame_id)
+    scene = natural_scene(12, 48, rng)
+    failing = new_job(bench, rng, allocator, 48, 12, exposures=3, ref_enable=True, cfa=seed % 4, frame_id=frame_id,
+                      radiance=scene)
     resume = then == "resume"
-    queued = new_job(bench, rng, allocator, 32, 8, exposures=2, cfa=1, frame_id=frame_id + 1, ref_enable=resume,
+    queued = new_job(bench, rng, allocator, 32, 8, exposures=2, cfa=seed % 4, frame_id=frame_id + 1,
+                     ref_enable=resume, radiance=scene[:8, :32],
                      ref_buffer=failing.place.streams["OUT"] if resume else None)
     following = new_job(bench, rng, allocator, 40, 10, exposures=3, ref_enable=True, cfa=2, frame_id=frame_id + 2)
     await load_curves(bench, [failing])
@@ -87,8 +92,10 @@ async def error_then(dut, seed, stream, resp, then):
 
     if resume:
         bench.log.info("RESUME runs the queued frame on the failed frame's output as it is in memory")
+        unrelated = run_frame(queued.frame, queued.globals_, queued.curves, *queued.raws, ref=queued.ref).out
         queued.ref = read_output(bench, failing)
         predict(queued)
+        assert not np.array_equal(unrelated, queued.expected.out), "the reference changes nothing on this frame"
         await bench.write("CTRL", RESUME)
         done = await bench.wait_frames(1)
         assert done["FRAME_ID"] == queued.frame.frame_id

@@ -8,10 +8,10 @@ from sqbtb.regs import Resp
 from hdrmodel import natural_scene, run_frame
 from hdrtb import Interrupt, Stream, inject, make_value, predict
 from hdrtb.frames import read_output
-from hdrtb.monitor import w_hold
+from hdrtb.monitor import b_hold, w_hold
 from hdrtb.regs import REGISTERS
 from hdrtb.steps import (load_curves, never_ran, new_job, open_bench, push_accepted, record_untouched, verify,
-                         wait_interrupt)
+                         wait_idle, wait_interrupt)
 
 ENABLE = make_value("CTRL", ENABLE=1)
 ABORT = make_value("CTRL", ENABLE=1, ABORT=1)
@@ -208,8 +208,14 @@ async def test_abort_mid_frame(dut):
                    monitor.writes_outstanding())
     await bench.write("CTRL", ABORT)
     abort_cycle = monitor.lite_aw[-1][0]
+
+    # A push while ABORTING is accepted and then emptied with the queue
+    await bench.write("PUSH", 1)
     state = await bench.fields("STATUS")
-    assert state["ABORTING"] == 1 and state["BUSY"] == 1, f"STATUS just after ABORT: {state}"
+    assert state["ABORTING"] == 1 and state["BUSY"] == 1, f"STATUS after ABORT and a push: {state}"
+    status = await bench.fields("PUSH_STATUS")
+    assert status == {"REASON": 0, "FRAME_ID": queued.frame.frame_id}, f"push while ABORTING: {status}"
+    assert state["QUEUE_LEVEL"] == 2, f"queue level {state['QUEUE_LEVEL']} after a push while ABORTING"
     pending = await wait_interrupt(bench, Interrupt.ABORT_DONE, timeout=5000)
     assert pending == Interrupt.ABORT_DONE, f"INT_STATUS 0x{pending:x} after the abort"
     problems = monitor.settled_at(monitor.irq_rises[-1])
@@ -392,3 +398,97 @@ async def test_reset_mid_frame(dut):
     assert record_untouched(bench, running), "the frame cut by reset wrote its statistics record"
     problems = never_ran(bench, monitor, queued)
     assert not problems, problems
+
+
+@cocotb.test()
+async def test_abort_during_error_teardown(dut):
+    """ABORT while an error teardown drains: FRAME_ERROR and ERR_STATUS, then ABORT_DONE, and no halt"""
+    bench, monitor, rng, allocator = await open_bench(dut, 17, watchdog=400_000)
+    failing = new_job(bench, rng, allocator, 128, 16, exposures=3, ref_enable=True, frame_id=0x4101)
+    queued = new_job(bench, rng, allocator, 32, 8, exposures=1, frame_id=0x4102)
+    following = new_job(bench, rng, allocator, 40, 8, exposures=2, cfa=3, frame_id=0x4103)
+    await load_curves(bench, [failing])
+    await bench.program_globals(failing.globals_)
+    inject(bench, failing, "E0", Resp.DECERR, first_row=4, rows=1)
+    await push_accepted(bench, failing)
+    await push_accepted(bench, queued)
+
+    error_cycle = await monitor.until(lambda m: m.r_errors, timeout=100_000, what="the error response")
+    await bench.write("CTRL", ABORT)
+    abort_cycle = monitor.lite_aw[-1][0]
+    pending = await wait_interrupt(bench, Interrupt.ABORT_DONE, timeout=5000)
+    bench.log.info("error at %d, ABORT at %d, last read beat at %d", error_cycle, abort_cycle, max(monitor.r_last))
+    assert max(monitor.r_last) > abort_cycle, "the teardown had ended before the abort arrived"
+    assert pending == Interrupt.FRAME_ERROR | Interrupt.ABORT_DONE, f"INT_STATUS 0x{pending:x}"
+    errors = await bench.fields("ERR_STATUS")
+    expected = {"STREAM": int(Stream.E0), "RESP": int(Resp.DECERR), "VALID": 1, "FRAME_ID": failing.frame.frame_id}
+    assert errors == expected, f"ERR_STATUS {errors}, expected {expected}"
+    state = await bench.fields("STATUS")
+    assert state == {"BUSY": 0, "HALTED": 0, "ABORTING": 0, "QUEUE_LEVEL": 0}, f"after the abort: {state}"
+    assert record_untouched(bench, failing), "the failed frame wrote its statistics record"
+    bench.dram.clear_errors()
+    await bench.write("INT_STATUS", 0xF)
+    await ClockCycles(dut.clk, QUIET)
+    problems = never_ran(bench, monitor, queued)
+    assert not problems, problems
+
+    await push_accepted(bench, following)
+    await bench.wait_frames(1)
+    verify(bench, [following])
+
+
+@cocotb.test()
+async def test_abort_at_completion(dut):
+    """ABORT landing around the cycle in which a frame completes, with a frame queued behind it"""
+    bench, monitor, rng, allocator = await open_bench(dut, 18, watchdog=800_000, b_stall=0.0)
+    responses = b_hold(bench, probability=0.0)
+    outcomes = []
+    done = 0
+    for delay in range(-4, 6):
+        job = new_job(bench, rng, allocator, 16, 8, exposures=1, frame_id=0x4200 + delay + 8)
+        queued = new_job(bench, rng, allocator, 16, 8, exposures=2, frame_id=0x4210 + delay + 8)
+        if not outcomes:
+            await load_curves(bench, [job])
+            await bench.program_globals(job.globals_)
+        stats = job.place.stats
+        await push_accepted(bench, job)
+        await push_accepted(bench, queued)
+
+        # Hold the write responses once the record's last burst is out
+        await monitor.until(lambda m: sum(w.beats for w in m.writes_in(stats, stats + 512)) >= 17,
+                            timeout=50_000, what="the record's last burst")
+        responses.hold()
+        await monitor.until(lambda m: m.writes_open() == 0, timeout=1000, what="the record's last beat")
+        await ClockCycles(dut.clk, 8)
+        writer = None
+        if delay < 0:
+            writer = cocotb.start_soon(bench.write_raw(REGISTERS["CTRL"], ABORT))
+            await ClockCycles(dut.clk, -delay)
+        responses.release()
+        if delay >= 0:
+            await ClockCycles(dut.clk, delay)
+            writer = cocotb.start_soon(bench.write_raw(REGISTERS["CTRL"], ABORT))
+        assert await writer == Resp.OKAY
+        abort_cycle = monitor.lite_aw[-1][0]
+        pending = await wait_interrupt(bench, Interrupt.ABORT_DONE, timeout=5000)
+        await wait_idle(bench)
+
+        last_burst = max(index for index, burst in enumerate(monitor.aw) if stats <= burst.address < stats + 512)
+        offset = abort_cycle - monitor.b[last_burst]
+        completed = bool(pending & Interrupt.FRAME_DONE)
+        outcomes.append((offset, completed))
+        state = await bench.fields("STATUS")
+        assert state == {"BUSY": 0, "HALTED": 0, "ABORTING": 0, "QUEUE_LEVEL": 0}, f"offset {offset}: {state}"
+        assert not pending & Interrupt.FRAME_ERROR, f"offset {offset}: FRAME_ERROR"
+        status = await bench.fields("DONE_STATUS")
+        if completed:
+            done += 1
+            assert status == {"FRAME_ID": job.frame.frame_id, "COUNT": done}, f"offset {offset}: DONE_STATUS {status}"
+            verify(bench, [job])
+        else:
+            assert status["COUNT"] == done, f"offset {offset}: DONE_STATUS counted a frame without FRAME_DONE"
+            assert offset < 2, f"ABORT {offset} cycles after the last write response aborted the frame"
+        assert record_untouched(bench, queued), f"offset {offset}: the queued frame completed"
+        await bench.write("INT_STATUS", 0xF)
+    bench.log.info("abort offset from the last write response, and whether the frame completed: %s", outcomes)
+    assert any(completed for _, completed in outcomes), "no frame completed around the abort"

@@ -10,7 +10,7 @@ from hdrtb import Interrupt, Stream, inject, make_value, predict
 from hdrtb.frames import read_output
 from hdrtb.monitor import b_hold, w_hold
 from hdrtb.regs import REGISTERS
-from hdrtb.steps import (load_curves, never_ran, new_job, open_bench, push_accepted, record_untouched, verify,
+from hdrtb.steps import (land_at_completion, load_curves, never_ran, new_job, open_bench, push_accepted, record_untouched, verify,
                          wait_idle, wait_interrupt)
 
 ENABLE = make_value("CTRL", ENABLE=1)
@@ -450,31 +450,13 @@ async def test_abort_at_completion(dut):
         if not outcomes:
             await load_curves(bench, [job])
             await bench.program_globals(job.globals_)
-        stats = job.place.stats
         await push_accepted(bench, job)
         await push_accepted(bench, queued)
 
-        # Hold the write responses once the record's last burst is out
-        await monitor.until(lambda m: sum(w.beats for w in m.writes_in(stats, stats + 512)) >= 17,
-                            timeout=50_000, what="the record's last burst")
-        responses.hold()
-        await monitor.until(lambda m: m.writes_open() == 0, timeout=1000, what="the record's last beat")
-        await ClockCycles(dut.clk, 8)
-        writer = None
-        if delay < 0:
-            writer = cocotb.start_soon(bench.write_raw(REGISTERS["CTRL"], ABORT))
-            await ClockCycles(dut.clk, -delay)
-        responses.release()
-        if delay >= 0:
-            await ClockCycles(dut.clk, delay)
-            writer = cocotb.start_soon(bench.write_raw(REGISTERS["CTRL"], ABORT))
-        assert await writer == Resp.OKAY
-        abort_cycle = monitor.lite_aw[-1][0]
+        resp, offset = await land_at_completion(bench, monitor, responses, job, REGISTERS["CTRL"], ABORT, delay)
+        assert resp == Resp.OKAY
         pending = await wait_interrupt(bench, Interrupt.ABORT_DONE, timeout=5000)
         await wait_idle(bench)
-
-        last_burst = max(index for index, burst in enumerate(monitor.aw) if stats <= burst.address < stats + 512)
-        offset = abort_cycle - monitor.b[last_burst]
         completed = bool(pending & Interrupt.FRAME_DONE)
         outcomes.append((offset, completed))
         state = await bench.fields("STATUS")

@@ -9,9 +9,9 @@ from sqbtb.regs import Resp
 
 from hdrmodel import Globals, run_frame, typical_curves
 from hdrtb import HdrBench, Interrupt, Reason, bank_base, describe, inject, make_value
-from hdrtb.monitor import PortMonitor
+from hdrtb.monitor import b_hold
 from hdrtb.regs import REGISTERS
-from hdrtb.steps import (frame_registers, load_curves, never_ran, new_job, open_bench, push_accepted, verify,
+from hdrtb.steps import (frame_registers, land_at_completion, load_curves, never_ran, new_job, open_bench, push_accepted, verify,
                          wait_idle, wait_interrupt)
 
 ID_VALUE = 0x5148_4452
@@ -684,3 +684,68 @@ async def test_done_status(dut):
         state = await wait_idle(bench)
         assert state["QUEUE_LEVEL"] == 0
     verify(bench, jobs)
+
+
+@cocotb.test()
+async def test_w1c_meets_frame_done(dut):
+    """A write of 1 to FRAME_DONE around the cycle in which a frame sets it: set if the clear came first"""
+    bench, monitor, rng, allocator = await open_bench(dut, 24, watchdog=600_000, b_stall=0.0)
+    responses = b_hold(bench, probability=0.0)
+    warm = new_job(bench, rng, allocator, 16, 8, exposures=1, frame_id=0x2400)
+    await load_curves(bench, [warm])
+    await bench.program_globals(warm.globals_)
+    await push_accepted(bench, warm)
+    await wait_interrupt(bench, Interrupt.FRAME_DONE)
+
+    outcomes = []
+    for count, delay in enumerate(range(-4, 6), start=2):
+        job = new_job(bench, rng, allocator, 16, 8, exposures=1 + count % 3, frame_id=0x2400 + count)
+        await push_accepted(bench, job)
+        resp, offset = await land_at_completion(bench, monitor, responses, job, REGISTERS["INT_STATUS"],
+                                                Interrupt.FRAME_DONE, delay)
+        assert resp == Resp.OKAY
+        await ClockCycles(dut.clk, 16)
+        pending = await bench.read("INT_STATUS")
+        done = await bench.fields("DONE_STATUS")
+        assert done == {"FRAME_ID": job.frame.frame_id, "COUNT": count}, f"offset {offset}: DONE_STATUS {done}"
+        still_set = bool(pending & Interrupt.FRAME_DONE)
+        outcomes.append((offset, still_set))
+        if offset <= -1:
+            assert still_set, f"a clear {-offset} cycles before the frame completed hid its FRAME_DONE"
+        if offset >= 3:
+            assert not still_set, f"a clear {offset} cycles after the completion left FRAME_DONE set"
+        verify(bench, [job])
+    bench.log.info("clear offset from the last write response, and FRAME_DONE after it: %s", outcomes)
+
+
+@cocotb.test()
+async def test_curve_write_at_completion(dut):
+    """A curve write into the running frame's bank as it completes is refused unchanged or done, either way"""
+    bench, monitor, rng, allocator = await open_bench(dut, 25, watchdog=600_000, b_stall=0.0)
+    responses = b_hold(bench, probability=0.0)
+    curves = typical_curves()
+    outcomes = []
+    for round_index, delay in enumerate(range(-4, 6)):
+        job = new_job(bench, rng, allocator, 16, 8, exposures=2, bank=0, curves=curves, frame_id=0x2500 + round_index)
+        if not outcomes:
+            await load_curves(bench, [job])
+            await bench.program_globals(job.globals_)
+        address = bank_base(0) + 0x100 + 4 * busiest_tone_knot(job)
+        original = await bench.read_addr(address)
+        changed = original ^ 0x155
+        await push_accepted(bench, job)
+        resp, offset = await land_at_completion(bench, monitor, responses, job, address, changed, delay)
+        seen = await bench.read_addr(address)
+        outcomes.append((offset, Resp(resp).name))
+        if resp == Resp.SLVERR:
+            assert seen == original, f"offset {offset}: refused write changed the knot to 0x{seen:x}"
+        else:
+            assert resp == Resp.OKAY and seen == changed, f"offset {offset}: {Resp(resp).name}, knot 0x{seen:x}"
+        if offset <= -2:
+            assert resp == Resp.SLVERR, f"a write {-offset} cycles before the frame completed was accepted"
+        if offset >= 2:
+            assert resp == Resp.OKAY, f"a write {offset} cycles after the frame completed was refused"
+        await bench.wait_frames(round_index + 1)
+        verify(bench, [job])
+        await bench.write_addr(address, original)
+    bench.log.info("curve write offset from the last write response, and its response: %s", outcomes)

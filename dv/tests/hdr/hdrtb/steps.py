@@ -1,5 +1,6 @@
 # Common steps of the host, error and performance tests
 
+import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, First, RisingEdge
 
@@ -111,3 +112,29 @@ def frame_registers(job):
 
 async def read_all(bench, names):
     return {name: await bench.read_addr(REGISTERS[name]) for name in names}
+
+
+async def land_at_completion(bench, monitor, responses, job, address, value, delay):
+    """Write a register delay cycles from the release of a frame's held last write response
+
+    Returns the write's response and its address handshake's cycle less that of the frame's last write response.
+    """
+    stats = job.place.stats
+    await monitor.until(lambda m: sum(w.beats for w in m.writes_in(stats, stats + 512)) >= 17,
+                        timeout=100_000, what="the record's last burst")
+    responses.hold()
+    await monitor.until(lambda m: m.writes_open() == 0, timeout=1000, what="the record's last beat")
+    await ClockCycles(bench.dut.clk, 8)
+    writer = None
+    if delay < 0:
+        writer = cocotb.start_soon(bench.write_raw(address, value))
+        await ClockCycles(bench.dut.clk, -delay)
+    responses.release()
+    if delay >= 0:
+        await ClockCycles(bench.dut.clk, delay)
+        writer = cocotb.start_soon(bench.write_raw(address, value))
+    resp = await writer
+    landed = max(cycle for cycle, seen in monitor.lite_aw if seen == address)
+    await monitor.until(lambda m: len(m.b) == len(m.aw), timeout=1000, what="the last write response")
+    last_burst = max(index for index, burst in enumerate(monitor.aw) if stats <= burst.address < stats + 512)
+    return resp, landed - monitor.b[last_burst]

@@ -239,7 +239,12 @@ Buffers
 ~~~~~~~
 
 Each buffer is a 64-entry register file behind ``sqb_ram_2p`` with a
-two-entry read-ahead head in flops, so a beat can leave in every cycle.
+two-entry head in flops that is filled ahead of use. The OUT buffer refills
+its head in the cycle in which a beat leaves, so W beats leave back to back. A
+stream buffer refills its head from registers only, which keeps the pixel take
+off the RAM's read enable. Every beat of a row holds at least two pixels, so a
+stream beat leaves at most every other cycle, and the two-entry head keeps up
+with one pixel a cycle.
 
 .. list-table::
    :header-rows: 1
@@ -279,7 +284,9 @@ Read bursts
 Each stream walks its rows from its base, adding the stride once per row, and
 splits each row of ``ceil(W / 8)`` beats into bursts of at most 16 beats that
 end at a 4 KiB boundary and at the row end. The size of a stream's next burst
-is computed in the cycle after each burst, from registers.
+is computed in the cycle after each burst and its room check in the cycle
+after that, both from registers, so one stream requests at most every third
+cycle.
 
 A stream may request a burst only when its buffer can hold every beat of it.
 The read side keeps a count for each stream of the beats requested and not
@@ -295,6 +302,26 @@ stream and length of up to eight outstanding bursts and routes each R beat to
 its stream, so at most eight reads are outstanding. At 0.5 beats per output
 pixel and about 150 cycles of latency, about 75 beats are in flight, which
 eight bursts of 16 beats cover.
+
+Bursts end at the row end, so rows under 128 pixels give bursts under 16
+beats, and eight outstanding bursts then cover fewer beats than the latency
+needs. The unit test measures these read rates with all four streams taken
+together, 120 cycles of read latency and 30 % R stalls:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30
+
+   * - Width (pixels)
+     - Pixels per cycle
+   * - 640
+     - 1.00
+   * - 128
+     - 1.00
+   * - 64
+     - 0.95
+   * - 32
+     - 0.53
 
 Write bursts
 ~~~~~~~~~~~~
@@ -334,9 +361,15 @@ is high when no read is outstanding and no beat is on its way to a buffer.
 The write side completes the bursts whose addresses are already out, with
 their real data, drops later pixels and record beats, and then drops the beats
 left in the OUT buffer that no burst took. No credit is returned for dropped
-beats, and no record is written. ``wr.idle`` is high when every issued burst
-has its response and the OUT buffer is empty, so it can come a few cycles
-after the last response of a stopped frame.
+beats, and no record is written. A stop that comes after the record's first
+burst is issued lets that burst complete, so stop the write side before the
+record if no part of it may reach memory. ``wr.idle`` is high when every
+issued burst has its response and the OUT buffer is empty, so it can come a
+few cycles after the last response of a stopped frame.
+
+An error response on a burst that completes after a stop is still reported,
+if it is the frame's first, so frame control decides whether an error during
+an abort counts.
 
 Both sides take the frame from ``cfg.frame`` in the cycle of their start
 pulse, so ``cfg.frame`` must hold the new frame in that cycle. Pixels are
@@ -538,25 +571,32 @@ its slot enters the window.
    * - 2
      - Knot steps. Motion metric m. Tap distances ``|t_j - c|``.
    * - 3
-     - Interpolation products (step times the 7-bit fraction).
+     - Interpolation products (step times the 7-bit fraction). The inverse
+       sigma step takes two, with the low 4 and the high 3 bits of the
+       fraction.
    * - 4
-     - Inverse sigma, rounded. Sigma numerator ``num_sigma(c)``, unrounded.
+     - Inverse sigma, rounded, from its knot and both partial products.
+       Sigma numerator ``num_sigma(c)``, unrounded.
    * - 5
-     - ``m * inv_sigma`` and ``SIGMA_K * num_sigma``, with K taken from a
-       register that copies the frame settings every cycle.
+     - Partial products of ``m * inv_sigma`` with the low and the high byte
+       of inv_sigma. ``SIGMA_K * num_sigma``, with K taken from a register
+       that copies the frame settings every cycle.
    * - 6
-     - n saturated to 4,095. Inclusion of each tap (the centre always).
+     - Sum of the two partial products. Inclusion of each tap (the centre
+       always).
    * - 7
-     - Motion knots registered (``i = n >> 8``). Count, and sums of three
-       included taps.
+     - n saturated to 4,095. Count, and sums of three included taps.
    * - 8
-     - Motion knot step. Filter sum. Reciprocal of the count.
+     - Motion knots registered (``i = n >> 8``). Filter sum. Reciprocal of
+       the count.
    * - 9
-     - Alpha product and ``sum * RECIP[count]``.
+     - Motion knot step. Partial products of ``sum * RECIP[count]`` with the
+       low and the high byte of the reciprocal.
    * - 10
-     - alpha rounded, or 64 with ``REF_ENABLE`` clear. sf rounded.
+     - Alpha product. Sum of the two partial products and 16,384, shifted to
+       sf.
    * - 11
-     - ``sf - r``.
+     - alpha rounded, or 64 with ``REF_ENABLE`` clear. ``sf - r``.
    * - 12
      - ``alpha * (sf - r)``.
    * - 13
@@ -564,16 +604,28 @@ its slot enters the window.
    * - 14
      - Shift by 6 and clamp to 0 to 4,095. Output registered.
 
-No path through a stage passes more than one multiply or one add or
-compare of up to 32 bits. The multiplies are at most 16x16 bits, except the
-threshold product of 8x19 bits, which has fewer partial products. The
-longest path is the 16x16 product ``m * inv_sigma``. The interpolation rounding constant ``2^(F-1)``
-and the blend constant 32 sit below the shifted knot and reference values,
-so they are joined by concatenation and cost no adder. The filtered value
-sf never exceeds 4,095, because ``count * RECIP[count]`` is at most 32,770.
-While alpha is at most 64, the blend lies between r and sf, so the final
-clamp acts only on the data of empty pipeline slots, and you will find its
-two branches covered only by those.
+No path through a stage passes more than one multiply or one add or compare
+of up to 32 bits. The two 16x16 products, ``m * inv_sigma`` and ``sum *
+RECIP[count]``, do not fit one stage at the slow corner, so each is formed
+as two 16x8 partial products in one stage and added in the next. The 17x8
+signed interpolation product of inverse sigma leaves too little margin in
+one stage, so it is also split, over the fraction, and its two partial
+products are added to the knot in stage 4. The threshold product of 8x19
+bits, the sigma interpolation product and the blend product take one stage
+each. The rounding constant of sf overlaps both partial products, so it
+enters their sum as a third operand. That sum, and the inverse sigma sum of
+three, cost one row of carry-save adders ahead of the carry chain. The
+motion path takes its extra stage in the cycle in which alpha would
+otherwise wait for sf, and the filter path rounds in the same stage as it
+adds, so neither split adds to the latency.
+
+The interpolation rounding constant ``2^(F-1)`` and the blend constant 32
+sit below the shifted knot and reference values, so they are joined by
+concatenation and cost no adder. The filtered value sf never exceeds 4,095,
+because ``count * RECIP[count]`` is at most 32,770. While alpha is at most
+64, the blend lies between r and sf, so the final clamp acts only on the
+data of empty pipeline slots, and you will find its two branches covered
+only by those.
 
 Statistics
 ----------

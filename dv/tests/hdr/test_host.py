@@ -1,7 +1,5 @@
 # HDR block register port, queue, curve banks and interrupts
 
-import dataclasses
-
 import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
@@ -373,7 +371,7 @@ async def test_refusal_keeps_running_frame(dut):
     assert (await bench.fields("DONE_STATUS"))["COUNT"] == 2, "a refused frame ran"
     problems = never_ran(bench, monitor, refused)
     assert not problems, problems
-    verify(bench, [running, queued])
+    verify(bench, [running, queued], every_job=[running, queued])
 
 
 @cocotb.test()
@@ -403,7 +401,7 @@ async def test_full_queue(dut):
     assert (await bench.fields("DONE_STATUS"))["COUNT"] == 3
     problems = never_ran(bench, monitor, extra)
     assert not problems, problems
-    verify(bench, jobs)
+    verify(bench, jobs, every_job=jobs)
 
     # Space again once a frame has left
     reason = await bench.push(extra)
@@ -683,7 +681,7 @@ async def test_done_status(dut):
             f"after {describe(job)}: DONE_STATUS {done}"
         state = await wait_idle(bench)
         assert state["QUEUE_LEVEL"] == 0
-    verify(bench, jobs)
+    verify(bench, jobs, every_job=jobs)
 
 
 @cocotb.test()

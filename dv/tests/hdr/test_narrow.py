@@ -47,7 +47,7 @@ async def run_frames(dut, seed, specs, chained=False):
         if count % 2:
             await bench.wait_frames(count + 1)
     await bench.wait_frames(len(jobs))
-    verify(bench, jobs)
+    verify(bench, jobs, every_job=jobs)
     return jobs
 
 

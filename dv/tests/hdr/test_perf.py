@@ -77,7 +77,7 @@ async def throughput(dut, seed, width, height, watchdog):
                    monitor.r_beats, 100 * withheld, monitor.r_ready_low)
     print(f"measured throughput {width}x{height}: {rate:.4f} pixels/cycle over {cycles} cycles")
     assert withheld >= R_STALL_SEEN, f"R withheld in only {100 * withheld:.1f} % of the cycles with data due"
-    verify(bench, [job])
+    verify(bench, [job], every_job=[job])
     await check_counters(bench, monitor, job, span)
     assert monitor.irq_rises and monitor.irq_rises[-1] > span["last_response"], \
         "FRAME_DONE raised before the last write response"
@@ -111,7 +111,7 @@ async def test_frame_gap(dut):
     await bench.wait_frames(1)
     await push_accepted(bench, jobs[3])
     await bench.wait_frames(4)
-    verify(bench, jobs)
+    verify(bench, jobs, every_job=jobs)
 
     gaps = []
     pushes = [cycle for cycle, address in monitor.lite_aw if address == PUSH]

@@ -7,9 +7,9 @@ from cocotb.triggers import ClockCycles, First, RisingEdge
 from hdrmodel import STATS_BYTES
 
 from .env import HdrBench
-from .frames import GUARD, Allocator, check_output, describe, make_job, place, predict
+from .frames import GUARD, Allocator, check_output, check_reads, describe, make_job, place, predict
 from .monitor import PortMonitor
-from .regs import REGISTERS, Reason, make_value
+from .regs import Reason, make_value
 
 async def open_bench(dut, seed, watchdog=400_000, interrupts=0xF, **options):
     """Reset the block, enable it and start a port monitor"""
@@ -65,10 +65,13 @@ async def wait_idle(bench, timeout=200_000):
         await ClockCycles(bench.dut.clk, 32)
 
 
-def verify(bench, jobs):
+def verify(bench, jobs, every_job=None):
+    """Check outputs and records; with every job that ran given, also that reads stayed in their used rows"""
     problems = []
     for job in jobs:
         problems += check_output(bench, job)
+    if every_job is not None:
+        problems += check_reads(bench, every_job)
     problems += [f"AXI: {text}" for text in bench.dram.violations[:4]]
     for line in problems:
         bench.log.error("%s", line)
@@ -108,10 +111,6 @@ def frame_registers(job):
         values[f"{stream}_BASE"] = base
         values[f"{stream}_STRIDE"] = stride
     return values
-
-
-async def read_all(bench, names):
-    return {name: await bench.read_addr(REGISTERS[name]) for name in names}
 
 
 async def land_at_completion(bench, monitor, responses, job, address, value, delay):

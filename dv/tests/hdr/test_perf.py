@@ -168,6 +168,10 @@ async def test_output_backpressure(dut):
     assert set(beats) == expected and not twice, \
         f"{len(expected - set(beats))} beats missing, {len(set(beats) - expected)} extra, {len(twice)} written twice"
 
+    record = [(w.address - job.place.stats, w.beats) for w in span["writes"]
+              if job.place.stats <= w.address < job.place.stats + 512]
+    assert record == [(0, 16), (256, 1)], f"record bursts (offset, beats) {record}, expected 16 beats and 1 beat"
+
     perf = await check_counters(bench, monitor, job, span)
     least = (first_hold - 1024) + (flush_hold - 1024)
     assert perf["PERF_WAIT_OUT"] >= least, f"PERF_WAIT_OUT {perf['PERF_WAIT_OUT']} under {least} with W held"

@@ -9,8 +9,8 @@ from hdrmodel import Globals, run_frame, typical_curves
 from hdrtb import HdrBench, Interrupt, Reason, bank_base, describe, inject, make_value
 from hdrtb.monitor import b_hold
 from hdrtb.regs import REGISTERS
-from hdrtb.steps import (frame_registers, land_at_completion, load_curves, never_ran, new_job, open_bench, push_accepted, verify,
-                         wait_idle, wait_interrupt)
+from hdrtb.steps import (frame_registers, land_at_completion, load_curves, never_ran, new_job, open_bench, push_accepted,
+                         record_untouched, verify, wait_idle, wait_interrupt)
 
 ID_VALUE = 0x5148_4452
 MAX_WIDTH = 2048
@@ -747,3 +747,54 @@ async def test_curve_write_at_completion(dut):
         verify(bench, [job])
         await bench.write_addr(address, original)
     bench.log.info("curve write offset from the last write response, and its response: %s", outcomes)
+
+
+@cocotb.test()
+async def test_push_meets_take(dut):
+    """A push around the cycle in which frame control takes a frame from a full queue"""
+    bench, monitor, rng, allocator = await open_bench(dut, 26, watchdog=900_000, b_stall=0.0)
+    responses = b_hold(bench, probability=0.0)
+    outcomes = []
+    done = 0
+    for round_index, delay in enumerate(range(-4, 14, 2)):
+        base = 0x2600 + 0x10 * round_index
+        running = new_job(bench, rng, allocator, 48, 8, exposures=1, frame_id=base)
+        queued = [new_job(bench, rng, allocator, 16, 8, exposures=1 + index, frame_id=base + 1 + index)
+                  for index in range(2)]
+        extra = new_job(bench, rng, allocator, 16, 8, exposures=3, frame_id=base + 3)
+        if not outcomes:
+            await load_curves(bench, [running])
+            await bench.program_globals(running.globals_)
+        for job in [running, *queued]:
+            await push_accepted(bench, job)
+        await write_frame(bench, frame_registers(extra))
+        assert (await bench.fields("STATUS"))["QUEUE_LEVEL"] == 2, "the queue is not full before the push"
+
+        resp, offset = await land_at_completion(bench, monitor, responses, running, REGISTERS["PUSH"], 1, delay)
+        assert resp == Resp.OKAY
+        status = await bench.fields("PUSH_STATUS")
+        assert status["FRAME_ID"] == extra.frame.frame_id
+        accepted = status["REASON"] == Reason.ACCEPTED
+        assert accepted or status["REASON"] == Reason.FULL, f"offset {offset}: reason {status['REASON']}"
+        push_cycle = max(cycle for cycle, address in monitor.lite_aw if address == REGISTERS["PUSH"])
+        jobs = [running, *queued] + ([extra] if accepted else [])
+        done += len(jobs)
+        await bench.wait_frames(done)
+
+        # Outcome against the completion and the next frame's first read request
+        low = queued[0].place.streams["E0"][0]
+        first_read = min(r.cycle for r in monitor.reads_in(low, low + 0x1000))
+        window = first_read - (push_cycle - offset)
+        outcomes.append((offset, window, "accepted" if accepted else "FULL"))
+        if offset <= -1:
+            assert not accepted, f"a push {-offset} cycles before the running frame completed was accepted"
+        if push_cycle > first_read:
+            assert accepted, "a push after the next frame's first read was refused as FULL"
+        await ClockCycles(dut.clk, 200)
+        assert (await bench.fields("DONE_STATUS"))["COUNT"] == done, f"offset {offset}: a refused frame ran"
+        verify(bench, jobs)
+        if not accepted:
+            assert record_untouched(bench, extra), f"offset {offset}: the refused frame wrote its record"
+    bench.log.info("push offset from the last write response, cycles to the next frame's read, outcome: %s",
+                   outcomes)
+    assert {outcome for _, _, outcome in outcomes} == {"accepted", "FULL"}, "the sweep missed one outcome"

@@ -177,7 +177,10 @@ Completion and frame gap
 
 The frame completes in the cycle of ``wr.done``. ``ctl.done`` pulses in the
 next cycle with ``ctl.done_id``, and a queued frame can be taken in that same
-cycle, so its ``rd.start`` comes 2 cycles after ``wr.done``.
+cycle, so its ``rd.start`` comes 2 cycles after ``wr.done`` when both DMA
+sides are idle by then. Each cycle that ``rd.idle`` or ``wr.idle`` stays low
+after ``wr.done`` delays the start by one, within the 32 cycles that the
+frame gap allows.
 
 Teardown
 ~~~~~~~~
@@ -206,8 +209,9 @@ next cycle:
      - ``ctl.error`` and ``ctl.abort_done``
      - clear
 
-``ctl.error_stream``, ``ctl.error_resp`` and ``ctl.error_id`` hold the
-captured error from the ``ctl.error`` pulse until the next error.
+An error that arrives during an abort teardown is captured in the same way.
+``ctl.error_stream``, ``ctl.error_resp`` and ``ctl.error_id`` are valid with
+the ``ctl.error`` pulse and hold until the next frame captures an error.
 
 An abort while idle or halted pulses ``ctl.abort_done`` in the next cycle
 and clears the halt. An abort in the cycle in which the frame completes
@@ -215,7 +219,9 @@ lets the frame complete, and ``ctl.done`` and ``ctl.abort_done`` pulse
 together. ``ctl.aborting`` is high from the cycle after the request through
 the ``ctl.abort_done`` pulse, so no frame is taken in the cycle in which the
 host port empties the queue. ``ctl.resume`` clears the halt in the next
-cycle. Abort and resume together act as an abort.
+cycle. Abort and resume together act as an abort. Frame control takes
+``ctl.abort`` and ``ctl.resume`` as one-cycle pulses, and the host port
+empties the queue at the end of the ``ctl.abort_done`` cycle.
 
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~
@@ -224,7 +230,8 @@ The counters are cleared at the take and count while the frame runs or is
 torn down. ``PERF_CYCLES`` thus equals the cycles from ``cfg.start`` to the
 end pulse. A wait counter counts a cycle in Run in which slots remain and the
 next slot cannot issue for its reason: a pixel slot for each used stream
-without a pixel, and a slot that starts a beat for a missing credit. Both kinds can count in one cycle.
+without a pixel, and a slot that starts a beat for a missing credit. Both
+kinds can count in one cycle.
 
 DMA
 ---
@@ -388,6 +395,12 @@ reaches it with E1 and the E1 saturation flag through an eight-cycle delay.
 ``cfg.frame.ratio[0]`` is taken as ``E1_RATIO`` and ``cfg.frame.ratio[1]`` as
 ``E2_RATIO``.
 
+The unit works from its own copy of the frame settings it uses (CFA phase,
+exposure count, both ratios, black levels, saturation and dark levels), which
+follows ``cfg.frame`` one cycle late. Every multiply therefore starts at a
+register of the unit. The copy is correct because ``cfg.frame`` holds still
+while a frame runs and no slot arrives in the cycle of ``cfg.start``.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 50 40
@@ -396,10 +409,11 @@ reaches it with E1 and the E1 saturation flag through an eight-cycle delay.
      - Work in a merge stage
      - Result width
    * - 1
-     - ``v_s * r_s``, and the weight and ghost knots of ``v_l`` registered
-     - 28 bits
+     - ``v_s`` times each byte of ``r_s``, and the weight and ghost knots of
+       ``v_l`` registered
+     - 20 bits each
    * - 2
-     - ``S``, rounded, and the step between the knots
+     - ``S``, joined and rounded, and the step between the knots
      - 20 bits
    * - 3
      - ``D = L - S``, and the step times the fraction
@@ -408,23 +422,32 @@ reaches it with E1 and the E1 saturation flag through an eight-cycle delay.
      - ``|D|``, and both curve values rounded
      - 20 bits
    * - 5
-     - ``ghost(v_l) * r_l``
-     - 28 bits
+     - ``ghost(v_l)`` times each byte of ``r_l``, and ``weight(v_l) * D`` in
+       two parts
+     - 20 bits each, 23 and 17 bits
    * - 6
-     - weight by the rules in order
-     - 9 bits
+     - ``ghost(v_l) * r_l`` and ``weight(v_l) * D``, each joined
+     - 28 bits, 31 bits signed
    * - 7
-     - ``w * D``
+     - ``w * D``, picked by the rules in order
      - 31 bits, signed
    * - 8
      - ``M``, rounded
      - 20 bits
 
-The rounding adds are folded into the adds that follow them. ``M`` is
-formed as ``({S, 0x80} + w * D) >>> 8``, which equals ``S + ((w * D + 128)
->> 8)`` because the low byte of ``S << 8`` is zero. The curve interpolation
-(``sqb_hdr_interp``, shared with the tone unit) adds the step product to
-``{k[i], 0x80}`` in the same way.
+Every multiply is at most 12 by 8 bits, or 10 by 13 bits for the high part of
+the weight product, and no path passes through two. The high part of
+``weight(v_l) * D`` takes the upper 13 bits of ``D``, signed, and the low part
+its lower 8 bits, unsigned. The product with the curve weight is formed before
+the rules run, because the other two outcomes (``w = 0`` and ``w = 256``) need
+no multiply, so the rules only select a finished product.
+
+The rounding adds are folded into the adds that follow them. ``S`` is formed
+as ``({v_s * r_s[15:8], 0x80} + v_s * r_s[7:0]) >> 8``, so joining the two
+bytes and rounding take one adder. ``M`` is formed as ``({S, 0x80} + w * D)
+>>> 8``, which equals ``S + ((w * D + 128) >> 8)`` because the low byte of
+``S << 8`` is zero. The curve interpolation (``sqb_hdr_interp``, shared with
+the tone unit) adds the step product to ``{k[i], 0x80}`` in the same way.
 
 A stage whose exposure is not used forces ``w = 256``, which returns ``L``
 exactly, so both stages always run and the latency does not depend on the

@@ -1,6 +1,7 @@
 """Frame control unit tests: slot sequence, credits, completion, teardown and counters"""
 
 import heapq
+import os
 import random
 
 import cocotb
@@ -20,6 +21,7 @@ SLVERR = 2
 DECERR = 3
 PIXEL_MASK = 0xFFF
 WATCHDOG = 100_000
+MAX_WIDTH = int(os.environ.get("SQB_HDR_MAX_WIDTH", "2048"))
 
 # Queue entry layout, first field in the most significant bits
 FRAME_FIELDS = (("width", 13), ("height", 13), ("cfa", 2), ("exposures", 2), ("ref_enable", 1),
@@ -72,6 +74,8 @@ class Run:
         self.aborted = False
         self.done_scheduled = False
         self.wr_done_cycle = None
+        self.first_slot = None
+        self.last_slot = None
 
     def next_slot(self):
         return self.slots[self.issued] if self.issued < len(self.slots) else None
@@ -99,6 +103,8 @@ class Bench:
         self.idle_delay = (0, 40)
         self.enable = 1
         self.abort_with_done = False
+        self.idle_lag = None
+        self.reset_cycles = 0
         # Model state of this cycle
         self.state = "idle"
         self.halted = 0
@@ -186,11 +192,56 @@ class Bench:
         while True:
             await FallingEdge(self.dut.clk)
             self.cycle += 1
-            self.drive()
-            await ReadOnly()
-            self.observe()
+            if self.reset_cycles:
+                self.drive_reset()
+                await ReadOnly()
+                self.observe_reset()
+            else:
+                self.drive()
+                await ReadOnly()
+                self.observe()
             tick, self.tick = self.tick, Event()
             tick.set()
+
+    def drive_reset(self):
+        """Hold reset with the DMA sides and requests quiet, as the whole block resets together"""
+        dut = self.dut
+        self.reset_first = int(dut.rst_n.value) == 1
+        self.reset_cycles -= 1
+        dut.rst_n.value = 0 if self.reset_cycles else 1
+        for name in ("queue_valid", "abort", "resume", "px_valid", "rd_error", "wr_error",
+                     "wr_credit", "wr_done"):
+            getattr(dut, name).value = 0
+        dut.rd_idle.value = 1
+        dut.wr_idle.value = 1
+        self.requests = {}
+
+    def observe_reset(self):
+        """Every state machine idle and no pulse while reset is held and after it"""
+        cycle = self.cycle
+        for name in () if self.reset_first else ("slot_valid", "busy", "halted", "aborting", "done", "error", "abort_done",
+                     "cfg_start", "rd_start", "wr_start", "rd_stop", "wr_stop", "px_take"):
+            assert self.read(name) == 0, f"cycle {cycle}: {name} set in reset"
+        if self.run is not None and self.run.end is None:
+            self.run.end = cycle
+            self.run.pulses = {"reset"}
+        self.run = None
+        self.state = "idle"
+        self.state_next = "idle"
+        self.halted = 0
+        self.aborting = 0
+        self.expect_end = (0, set())
+        self.expect_issue = 0
+        self.take_cycle = None
+        self.rd_idle = 1
+        self.wr_idle = 1
+        self.rd_idle_at = None
+        self.wr_idle_at = None
+        self.done_at = None
+        self.returns = []
+        self.outstanding = 0
+        self.last_issue = cycle - PIPE_DRAIN
+        self.driven = {"rd_idle": 1, "wr_idle": 1, "wr_done": 0}
 
     def drive(self):
         dut = self.dut
@@ -232,8 +283,12 @@ class Bench:
         if self.done_at is not None and self.cycle >= self.done_at:
             wr_done = 1
             self.done_at = None
-            self.wr_idle = 1
-            self.rd_idle = 1
+            if self.idle_lag:
+                self.rd_idle_at = self.cycle + self.idle_lag[0]
+                self.wr_idle_at = self.cycle + self.idle_lag[1]
+            else:
+                self.wr_idle = 1
+                self.rd_idle = 1
             if self.abort_with_done:
                 requests["abort"] = 1
                 self.abort_with_done = False
@@ -283,12 +338,13 @@ class Bench:
             assert not seen["rd_start"] and not seen["wr_start"], f"cycle {cycle}: stray start"
         run = self.run
 
-        # Counters: live while the frame runs, held after its end
+        # Counters: zero from reset, live while a frame runs, held after its end
+        want = [0] * len(COUNTERS)
         if run is not None:
             end = run.end if run.end is not None else cycle
             want = [end - run.start, *run.waits, run.wait_out]
-            got = [seen[name] for name in COUNTERS]
-            assert got == want, f"cycle {cycle}: counters {got}, expected {want}"
+        got = [seen[name] for name in COUNTERS]
+        assert got == want, f"cycle {cycle}: counters {got}, expected {want}"
 
         # DMA sides: busy from their start, idle again after a stop
         if seen["rd_start"]:
@@ -297,6 +353,8 @@ class Bench:
             self.wr_idle = 0
         if seen["rd_stop"] and self.rd_idle_at is None and not self.rd_idle:
             self.rd_idle_at = cycle + self.rng.randint(*self.idle_delay)
+        if seen["wr_stop"]:
+            self.done_at = None
         if seen["wr_stop"] and self.wr_idle_at is None and not self.wr_idle:
             self.wr_idle_at = cycle + self.rng.randint(*self.idle_delay)
             self.returns = []
@@ -351,6 +409,9 @@ class Bench:
         assert samples == want, f"cycle {cycle}: slot ({x}, {y}) samples {samples}, expected {want}"
         run.issued += 1
         self.last_issue = cycle - 1
+        if run.first_slot is None:
+            run.first_slot = cycle
+        run.last_slot = cycle
         if takes_credit(x, y):
             run.beats += 1
             self.outstanding += 1
@@ -696,3 +757,162 @@ async def test_enable(dut):
     await bench.finish(2)
     assert [run.frame["frame_id"] for run in bench.runs] == [0x600, 0x601]
     check_frames(bench, bench.runs)
+
+
+@cocotb.test()
+async def test_full_rate(dut):
+    """With pixels and credits always there, one slot issues every cycle of the frame"""
+    bench = await setup(dut, seed=71)
+    bench.gap = [0.0, 0.0, 0.0, 0.0]
+    bench.credit_delay = (8, 24)
+    bench.push(bench.frame(min(640, MAX_WIDTH), 16, 3, 1, frame_id=0x700))
+    bench.push(bench.frame(MAX_WIDTH, 8, 2, 1, frame_id=0x701))
+    await bench.finish(2, limit=60_000)
+    check_frames(bench, bench.runs)
+    for run in bench.runs:
+        span = run.last_slot - run.first_slot + 1
+        assert span == len(run.slots), f"{len(run.slots)} slots took {span} cycles"
+        assert run.waits == [0, 0, 0, 0] and run.wait_out == 0
+        width = run.frame["width"]
+        height = run.frame["height"]
+        dut._log.info("%dx%d: %d slots in %d cycles, first slot %d cycles after start, "
+                      "%.3f output pixels a cycle from start to done", width, height,
+                      len(run.slots), span, run.first_slot - run.start,
+                      width * height / (run.end - run.start))
+
+
+@cocotb.test()
+async def test_reset_mid_frame(dut):
+    """Reset with a frame running and credits held, then a clean frame"""
+    bench = await setup(dut, seed=83)
+    bench.credit_delay = (200, 300)
+    bench.push(bench.frame(64, 12, 3, 1, frame_id=0x800))
+    bench.push(bench.frame(32, 8, 2, 0, frame_id=0x801))
+    await bench.until(lambda: bench.run is not None and bench.run.issued >= 400, "slot 400")
+    bench.queue.clear()
+    bench.reset_cycles = 4
+    await bench.until(lambda: bench.reset_cycles == 0, "reset release")
+    await bench.cycles(3)
+    assert bench.runs[0].pulses == {"reset"}
+    bench.credit_delay = (4, 40)
+    bench.push(bench.frame(32, 8, 2, 0, frame_id=0x802))
+    await bench.finish(2)
+    check_frames(bench, bench.runs[1:])
+
+
+@cocotb.test()
+async def test_random(dut):
+    """Random frames with errors, aborts, resumes and enable changes at random times"""
+    bench = await setup(dut, seed=97)
+    rng = random.Random(1234)
+    frames = 50
+    pushed = 0
+    events = {}
+    while True:
+        await bench.cycles(1)
+        if pushed < frames and len(bench.queue) < 2 and rng.random() < 0.05:
+            bench.push(bench.frame(2 * rng.randint(8, 40), 2 * rng.randint(4, 8), rng.randint(1, 3),
+                                   rng.randint(0, 1)))
+            pushed += 1
+            bench.gap = [rng.choice((0.0, 0.1, 0.4)) for _ in range(4)]
+            bench.credit_delay = rng.choice(((2, 10), (4, 60), (100, 400)))
+        if pushed >= frames and not bench.queue and bench.state == "idle" and not bench.halted:
+            break
+        roll = rng.random()
+        if bench.state == "run" and roll < 0.0004:
+            kind = rng.choice(("rd", "wr", "abort", "both", "abort_error"))
+            if kind in ("rd", "both", "abort_error"):
+                bench.request(rd_error=1, rd_error_stream=rng.randint(0, 3),
+                              rd_error_resp=rng.choice((SLVERR, DECERR)))
+            if kind in ("wr", "both"):
+                bench.request(wr_error=1, wr_error_stream=rng.choice((STREAM_OUT, STREAM_STATS)),
+                              wr_error_resp=rng.choice((SLVERR, DECERR)))
+            if kind in ("abort", "abort_error"):
+                bench.request(abort=1)
+            events[kind] = events.get(kind, 0) + 1
+        elif bench.state == "run" and roll < 0.0006 and not bench.abort_with_done:
+            bench.abort_with_done = True
+            events["abort_at_done"] = events.get("abort_at_done", 0) + 1
+        elif bench.state == "teardown" and roll < 0.004:
+            bench.request(abort=1)
+            events["teardown_abort"] = events.get("teardown_abort", 0) + 1
+        elif bench.halted and roll < 0.01:
+            kind = rng.choice(("resume", "abort", "abort_resume"))
+            bench.request(**{"resume": int("resume" in kind), "abort": int("abort" in kind)})
+            events[kind] = events.get(kind, 0) + 1
+        elif bench.state == "idle" and roll < 0.001:
+            bench.request(abort=1)
+            events["idle_abort"] = events.get("idle_abort", 0) + 1
+        elif roll > 0.999:
+            bench.enable ^= 1
+            events["enable"] = events.get("enable", 0) + 1
+        if not bench.enable and rng.random() < 0.01:
+            bench.enable = 1
+    await bench.cycles(PIPE_DRAIN * 2)
+    ends = {}
+    for run in bench.runs:
+        key = " and ".join(sorted(run.pulses))
+        ends[key] = ends.get(key, 0) + 1
+    dut._log.info("%d frames ran in %d cycles, ends %s, events %s", len(bench.runs), bench.cycle,
+                  ends, events)
+    for kind in ("done", "error", "abort_done", "abort_done and error", "abort_done and done"):
+        assert ends.get(kind, 0) > 0, f"no frame ended with {kind}"
+    assert ends["done"] >= len(bench.runs) // 2, "fewer than half the frames completed"
+
+
+@cocotb.test()
+async def test_start_waits_for_idle(dut):
+    """A queued frame starts only once both DMA sides are idle after the previous frame"""
+    bench = await setup(dut, seed=101)
+    for lag in ((0, 6), (9, 0), (3, 3)):
+        bench.idle_lag = lag
+        first = len(bench.runs)
+        bench.push(bench.frame(16, 8, 2, 1))
+        bench.push(bench.frame(18, 8, 3, 0))
+        await bench.finish(first + 2)
+        await bench.settle()
+        gap = bench.runs[first + 1].start - bench.runs[first].wr_done_cycle
+        # The take comes in the first cycle after wr.done with both sides idle, the start a cycle later
+        assert gap == max(1, *lag) + 1, f"idle lag {lag}: start {gap} cycles after wr.done"
+        dut._log.info("idle lag %s: start %d cycles after wr.done", lag, gap)
+    check_frames(bench, bench.runs)
+
+
+@cocotb.test()
+async def test_abort_edges(dut):
+    """Abort in a cycle that would take a frame, and abort while waiting for a credit"""
+    bench = await setup(dut, seed=113)
+
+    # Enable and abort arrive together with a frame queued: no take
+    bench.enable = 0
+    bench.push(bench.frame(16, 8, 1, 0))
+    await bench.cycles(10)
+    bench.enable = 1
+    bench.request(abort=1)
+    await bench.cycles(3)
+    await bench.settle()
+    assert not bench.runs and not bench.queue, "a frame was taken in the cycle of an abort"
+
+    # Abort while the next slot waits for a credit: the wait counter stops with the issue
+    bench.credit_hold = lambda b: True
+    bench.gap = [0.0, 0.0, 0.0, 0.0]
+    bench.push(bench.frame(64, 16, 3, 1))
+    await bench.until(lambda: bench.run is not None and bench.run.wait_out >= 20, "credit wait")
+    bench.request(abort=1)
+    await bench.finish(1)
+    await bench.settle()
+    run = bench.runs[0]
+    assert run.pulses == {"abort_done"}
+    dut._log.info("credit waits %d before the abort, %d beats held", run.wait_out, run.beats)
+    bench.credit_hold = None
+
+    # Error while the next slot waits for a pixel: the stream wait stops with the issue
+    bench.stream_hold = [False, True, False, False]
+    bench.push(bench.frame(32, 8, 2, 1))
+    await bench.until(lambda: len(bench.runs) == 2 and bench.run.waits[1] >= 20, "E1 wait")
+    bench.request(rd_error=1, rd_error_stream=1, rd_error_resp=SLVERR)
+    await bench.finish(2)
+    assert bench.runs[1].pulses == {"error"}
+    bench.stream_hold = [False, False, False, False]
+    bench.request(resume=1)
+    await bench.settle()

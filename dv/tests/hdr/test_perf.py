@@ -77,6 +77,7 @@ async def throughput(dut, seed, width, height, watchdog):
                    monitor.r_beats, 100 * withheld, monitor.r_ready_low)
     print(f"measured throughput {width}x{height}: {rate:.4f} pixels/cycle over {cycles} cycles")
     assert withheld >= R_STALL_SEEN, f"R withheld in only {100 * withheld:.1f} % of the cycles with data due"
+    assert monitor.r_ready_low == 0, f"rready low in {monitor.r_ready_low} cycles with rvalid high"
     verify(bench, [job], every_job=[job])
     await check_counters(bench, monitor, job, span)
     assert monitor.irq_rises and monitor.irq_rises[-1] > span["last_response"], \
@@ -157,6 +158,7 @@ async def test_output_backpressure(dut):
     span = frame_span(monitor, job)
     announced = sum(w.beats for w in span["writes"])
     assert announced == len(monitor.w_beats), f"{len(monitor.w_beats)} W beats against {announced} announced"
+    assert monitor.r_ready_low == 0, f"rready low in {monitor.r_ready_low} cycles with rvalid high"
     beats = Counter()
     for burst in span["writes"]:
         for index in range(burst.beats):

@@ -196,15 +196,17 @@ Register map
      - ``PERF_CYCLES``
      - RO
      - Cycles of the running or last frame (see `Performance counters`_).
+       Reset 0.
    * - 0x034 to 0x040
      - ``PERF_WAIT_E0``, ``PERF_WAIT_E1``, ``PERF_WAIT_E2``,
        ``PERF_WAIT_REF``
      - RO
      - Cycles in which the next slot waited for a pixel of that stream.
+       Reset 0.
    * - 0x044
      - ``PERF_WAIT_OUT``
      - RO
-     - Cycles in which the next slot waited for an output credit.
+     - Cycles in which the next slot waited for an output credit. Reset 0.
    * - 0x100
      - ``FRAME_WIDTH``
      - RW
@@ -604,8 +606,10 @@ Errors, abort and halt
      - Action
    * - SLVERR or DECERR on any read or write burst
      - The frame stops issuing pixels. Outstanding read bursts complete and
-       their data is dropped. Issued write bursts complete, and no further
-       write burst is issued. The first error is captured in ``ERR_STATUS``.
+       their data is dropped. Issued write bursts complete. A burst that the
+       DMA was already requesting can still be issued after the error
+       response (at most one read burst, and a write burst whose request
+       starts within 4 cycles of the response), and no other burst is. The first error is captured in ``ERR_STATUS``.
        When every outstanding burst has its last beat or response,
        ``INT_STATUS.FRAME_ERROR`` and ``STATUS.HALTED`` are set. No
        further record burst is issued (see `Statistics`_), and the queued

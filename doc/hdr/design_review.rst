@@ -51,7 +51,12 @@ Findings
      - serious
      - Credits count outputs. A slot takes a credit only where it starts an
        output beat, and flush slots are gated like pixel slots.
-     - TESTS_HDR2
+     - ``test_perf.py``: ``test_throughput_640x360`` (credits run out before
+       row 2 at width 640) and ``test_output_backpressure`` (W held at the
+       first output burst and again during the flush rows).
+       ``unit/ctrl/test_ctrl.py``: ``test_wide_frame``,
+       ``test_credit_gating``. ``sqb_hdr_ctrl_chk``: ``a_credit_range``,
+       ``a_beats_held``. ``sqb_hdr_dma_wr_chk``: ``a_buffer_overflow``.
    * - HDR-3
      - Line buffers of 36-bit entries need a read and a write per pixel. Two
        pixels a word is 72 x 1,024, a shape that no one-port macro has, and
@@ -77,7 +82,11 @@ Findings
        ghost or motion curve decision falls within its worst-case rounding
        band, and the float check holds outside that list, which must stay
        under 10 % of a frame.
-     - TESTS_HDR4
+     - ``model/test_hdr_float.py``: every case (the float check holds
+       outside the list, and the list stays under 10 %), including
+       ``test_steep_motion_curve``. ``model/test_hdr_rules.py``:
+       ``test_sigma_threshold_is_not_rounded``, ``test_motion_listing_band``.
+       ``model/test_hdr_quality.py``: ``test_list_fraction_deep_shadow``.
    * - HDR-5
      - Reset with six read bursts outstanding and an OUT burst 5 of 16 beats
        in. After reset the next frame's first read takes the 96 stale beats
@@ -87,7 +96,10 @@ Findings
      - The specification states that ``rst_n`` also resets the attached AXI
        interconnect and slaves. The tests apply the same reset to the AXI
        memory and the AXI4-Lite master.
-     - TESTS_HDR5
+     - ``test_errors.py``: ``test_reset_mid_frame`` (seven read bursts
+       outstanding and a write burst five beats in, an access in the first
+       cycle after reset, then a frame checked against the model).
+       ``test_frames.py``: ``test_reset_mid_frame``.
    * - HDR-6
      - The tone curve's segment rule gave 73 segments, so seven of 81 knots
        could never be addressed and the index formula was ambiguous.
@@ -101,7 +113,8 @@ Findings
        firmware's black-level writes and takes a mix of old and new levels.
      - minor
      - The global settings are copied into the queue entry at the push.
-     - TESTS_HDR7
+     - ``test_host.py``: ``test_globals_at_push``.
+       ``unit/host/test_host.py``: ``test_globals_copied_at_push``.
 
 Budgets recomputed and found to hold: DRAM bandwidth, bursts in flight and
 stream buffer sizes, the 4 KiB and row-end splits, the 20-bit merge range,

@@ -245,13 +245,20 @@ port, with one ID, so reads return in order and writes complete in order.
 Buffers
 ~~~~~~~
 
-Each buffer is a 64-entry register file behind ``sqb_ram_2p`` with a
-two-entry head in flops that is filled ahead of use. The OUT buffer refills
-its head in the cycle in which a beat leaves, so W beats leave back to back. A
-stream buffer refills its head from registers only, which keeps the pixel take
-off the RAM's read enable. Every beat of a row holds at least two pixels, so a
-stream beat leaves at most every other cycle, and the two-entry head keeps up
-with one pixel a cycle.
+Each buffer is a ``sqb_ram_fifo`` of 64 rows with its bypass on (see RAM
+FIFO in Snoqualmie-BNN design). It keeps its entries in 64x64 register files
+side by side and reads three of them ahead into flops. Its reads are decided
+from registered counts, so neither the pixel take of a stream nor
+``m_axi_wready`` reaches the RAM's read enable, and its head passes one beat
+per cycle. A stream beat holds at least two pixels of a row, so it leaves at
+most every other cycle, and the W channel takes one OUT beat per cycle. A
+beat written into an empty buffer shows in the next cycle, and any beat shows
+within three cycles of its write once the beats ahead of it have left.
+
+The FIFO could hold 67 beats, but the read side and the credits keep each
+buffer at 64 or fewer, so a beat is never refused. The bound checkers assert
+this, and ``sqb_ram_fifo_chk`` is bound to every buffer in the DMA and
+top-level tests.
 
 .. list-table::
    :header-rows: 1
@@ -337,7 +344,8 @@ The write side walks the output rows like a read stream (16 beats, 4 KiB, row
 end) and then the record as one row of 17 beats at ``STATS_BASE``, which
 splits into bursts of 16 and 1 beats. A burst is issued only when all of its
 beats are in the OUT buffer. A beat counts towards a burst two cycles after it
-is written, once it can reach the buffer head, so ``m_axi_wvalid`` never drops
+is written, so a burst sends it four cycles after the write at the earliest,
+at least a cycle after the buffer can show it, and ``m_axi_wvalid`` never drops
 inside a burst. W beats follow the order of the addresses through a FIFO of
 burst lengths, and up to eight bursts may wait for their responses.
 

@@ -41,9 +41,6 @@ module sqb_hdr_dma_wr
   localparam int unsigned LANE_BYTES = RAW_W / 8;
   localparam int unsigned HELD_W = $clog2(OUT_BEATS + 1);
   localparam int unsigned ENTRY_W = AXI_DW + AXI_STRBW;
-  localparam int unsigned ADDR_W = $clog2(OUT_BEATS);
-  localparam int unsigned HEAD_DEPTH = 2;
-  localparam int unsigned HEAD_W = $clog2(HEAD_DEPTH + 1);
   localparam int unsigned PENDING_W = $clog2(MAX_OUTSTANDING + 1);
   localparam int unsigned STATS_W = $clog2(STATS_BEATS + 1);
   localparam int unsigned VISIBLE_DELAY = 2;
@@ -84,18 +81,11 @@ module sqb_hdr_dma_wr
   entry_t push_entry;
 
   // Buffer
-  logic [ADDR_W-1:0] write_addr;
-  logic [ADDR_W-1:0] read_addr;
-  logic [HELD_W-1:0] stored;
   logic [HELD_W-1:0] held;
-  logic ram_read;
-  logic read_pending;
-  entry_t ram_entry;
-  logic head_ready;
+  logic buffer_ready;
   logic head_valid;
   entry_t head_entry;
-  logic [HEAD_W-1:0] head_count;
-  logic [HEAD_W:0] head_used;
+  logic [HELD_W-1:0] stored;
   logic pop;
   logic [VISIBLE_DELAY-1:0] visible;
   logic [HELD_W-1:0] loose;
@@ -235,61 +225,36 @@ module sqb_hdr_dma_wr
     end
   end
 
-  // Buffer in the register file
+  // Count beats held, from the packer to the W channel
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_addr <= '0;
-      read_addr <= '0;
-      stored <= '0;
-      read_pending <= 1'b0;
       held <= '0;
     end else begin
-      if (push_valid) begin
-        write_addr <= write_addr + 1'b1;
-      end
-      if (ram_read) begin
-        read_addr <= read_addr + 1'b1;
-      end
-      stored <= stored + HELD_W'(push_valid) - HELD_W'(ram_read);
-      read_pending <= ram_read;
       held <= held + HELD_W'(beat_full || stats_take) - HELD_W'(pop);
     end
   end
 
-  sqb_ram_2p #(
-      .DEPTH(OUT_BEATS),
-      .WIDTH(ENTRY_W)
-  ) u_ram (
-      .clk       (clk),
-      .write     (push_valid),
-      .write_addr(write_addr),
-      .write_data(push_entry),
-      .read      (ram_read),
-      .read_addr (read_addr),
-      .read_data (ram_entry)
-  );
-
-  // Read ahead into a two-entry head, so W beats leave back to back
-  assign head_used = {1'b0, head_count} + (HEAD_W + 1)'(read_pending) - (HEAD_W + 1)'(pop);
-  assign ram_read  = (stored != '0) && (head_used < (HEAD_W + 1)'(HEAD_DEPTH));
-
-  sqb_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(HEAD_DEPTH)
-  ) u_head (
+  // Buffer beats in the RAM FIFO. Its reads are decided from registered counts, so wready stays
+  // off the RAM enable, and its head keeps up with a beat every cycle.
+  sqb_ram_fifo #(
+      .WIDTH (ENTRY_W),
+      .DEPTH (OUT_BEATS),
+      .BYPASS(1'b1)
+  ) u_buffer (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (read_pending),
-      .in_ready (head_ready),
-      .in_data  (ram_entry),
+      .in_valid (push_valid),
+      .in_ready (buffer_ready),
+      .in_data  (push_entry),
       .out_valid(head_valid),
       .out_ready(pop),
       .out_data (head_entry),
-      .count    (head_count)
+      .count    (stored)
   );
 
-  // Count a beat towards a burst only once it can reach the head, so that wvalid never drops
-  // inside a burst
+  // Count a beat towards a burst two cycles after it is written, so the burst can send it four
+  // cycles after the write at the earliest. The FIFO shows a beat within three cycles of its write
+  // once the beats ahead have left, so wvalid never drops inside a burst.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       visible <= '0;
@@ -480,10 +445,10 @@ module sqb_hdr_dma_wr
 
   assign wr.idle = !aw_valid && (out_pending == '0) && (stats_pending == '0) && (held == '0);
 
-  // The head always has room for the read in flight, and the write tags mirror the pending
-  // counts; the checker asserts both
+  // The credits keep the buffer from filling, and the write tags mirror the pending counts; the
+  // checker asserts both
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_state;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_state = ^{head_ready, wtag_count};
+  assign unused_state = ^{buffer_ready, stored, wtag_count};
 endmodule

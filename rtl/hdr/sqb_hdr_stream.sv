@@ -24,22 +24,11 @@ module sqb_hdr_stream
     output logic beat_freed,
     output logic [HELD_W-1:0] held
 );
-  localparam int unsigned ADDR_W = $clog2(STREAM_BEATS);
-  localparam int unsigned HEAD_DEPTH = 2;
-  localparam int unsigned HEAD_W = $clog2(HEAD_DEPTH + 1);
   localparam int unsigned LANE_W = $clog2(BEAT_PIXELS);
 
-  logic [ADDR_W-1:0] write_addr;
-  logic [ADDR_W-1:0] read_addr;
-  logic [HELD_W-1:0] stored;
-  logic ram_read;
-  logic read_pending;
-  logic [AXI_DW-1:0] ram_data;
-  logic head_ready;
+  logic buffer_ready;
   logic head_valid;
   logic [AXI_DW-1:0] head_data;
-  logic [HEAD_W-1:0] head_count;
-  logic [HEAD_W:0] head_used;
   logic pop;
 
   logic [BEAT_PIXELS-1:0][RAW_W-1:0] head_pixels;
@@ -55,67 +44,23 @@ module sqb_hdr_stream
   logic take;
   logic beat_end;
 
-  // Write beats into the register file
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write_addr <= '0;
-      read_addr <= '0;
-      stored <= '0;
-      read_pending <= 1'b0;
-    end else begin
-      if (beat_valid) begin
-        write_addr <= write_addr + 1'b1;
-      end
-      if (ram_read) begin
-        read_addr <= read_addr + 1'b1;
-      end
-      stored <= stored + HELD_W'(beat_valid) - HELD_W'(ram_read);
-      read_pending <= ram_read;
-    end
-  end
-
-  sqb_ram_2p #(
-      .DEPTH(STREAM_BEATS),
-      .WIDTH(AXI_DW)
-  ) u_ram (
-      .clk       (clk),
-      .write     (beat_valid),
-      .write_addr(write_addr),
-      .write_data(beat_data),
-      .read      (ram_read),
-      .read_addr (read_addr),
-      .read_data (ram_data)
-  );
-
-  // Refill the two-entry head from registers only, so the pixel take stays off the RAM enable.
-  // A beat holds at least two pixels of a row, so it leaves at most every other cycle, and two
-  // entries keep up with that. An entry is read only after the cycle that wrote it.
-  assign head_used = {1'b0, head_count} + (HEAD_W + 1)'(read_pending);
-  assign ram_read  = (stored != '0) && (head_used < (HEAD_W + 1)'(HEAD_DEPTH));
-
-  sqb_fifo #(
-      .WIDTH(AXI_DW),
-      .DEPTH(HEAD_DEPTH)
-  ) u_head (
+  // Buffer beats in the RAM FIFO. Its reads are decided from registered counts, so the pixel
+  // take stays off the RAM enable, and its head keeps up with a beat every cycle.
+  sqb_ram_fifo #(
+      .WIDTH (AXI_DW),
+      .DEPTH (STREAM_BEATS),
+      .BYPASS(1'b1)
+  ) u_buffer (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (read_pending),
-      .in_ready (head_ready),
-      .in_data  (ram_data),
+      .in_valid (beat_valid),
+      .in_ready (buffer_ready),
+      .in_data  (beat_data),
       .out_valid(head_valid),
       .out_ready(pop),
       .out_data (head_data),
-      .count    (head_count)
+      .count    (held)
   );
-
-  // Count beats held
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held <= '0;
-    end else begin
-      held <= held + HELD_W'(beat_valid) - HELD_W'(pop);
-    end
-  end
 
   assign beat_freed = pop;
 
@@ -171,9 +116,9 @@ module sqb_hdr_stream
     end
   end
 
-  // The head always has room for the read in flight; the checker asserts it
+  // The read side reserves room for every beat it requests; the checker asserts it
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_head;
+  logic unused_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_head = head_ready;
+  assign unused_ready = buffer_ready;
 endmodule

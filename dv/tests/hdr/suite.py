@@ -6,6 +6,9 @@ ROOT = Path(__file__).resolve().parents[3]
 HDR = ["rtl/sqb_hdr_default.f", "rtl/macro_models.f"]
 NARROW = ["rtl/sqb_hdr_narrow.f", "rtl/macro_models.f"]
 
+# Bound to every sqb_ram_fifo, which the DMA buffers use
+RAM_FIFO_CHECKERS = ["dv/checkers/sqb_ram_fifo_chk.sv", "dv/checkers/sqb_ram_fifo_bind.sv"]
+
 
 def checkers(*units):
     """Checker and bind files of the named units, or of every unit"""
@@ -36,7 +39,7 @@ def top(name, filelists=HDR, **options):
         "tests": f"dv/tests/hdr/test_{name}.py",
         "top": "sqb_hdr_top",
         "filelists": filelists,
-        "sources": checkers(),
+        "sources": checkers() + RAM_FIFO_CHECKERS,
         "random_init": "sqb_hdr_top",
     }
     entry.update(options)
@@ -75,12 +78,12 @@ HDR_SUITE = [
     },
     # The DMA bench builds from its own list of the DMA units, the package and their interfaces
     {
-        **unit("dma", "sqb_hdr_dma_tb"),
+        **unit("dma", "sqb_hdr_dma_tb", extra=RAM_FIFO_CHECKERS),
         "filelists": ["dv/tests/hdr/unit/dma/dma_tb.f", "rtl/macro_models.f"],
         "random_init": "sqb_hdr_dma_tb",
     },
     {
-        **unit("dma", "sqb_hdr_dma_tb"),
+        **unit("dma", "sqb_hdr_dma_tb", extra=RAM_FIFO_CHECKERS),
         "name": "hdr_dma_narrow",
         "filelists": ["dv/tests/hdr/unit/dma/dma_tb.f", "rtl/macro_models.f"],
         "defines": ["SQB_HDR_MAX_WIDTH=256"],

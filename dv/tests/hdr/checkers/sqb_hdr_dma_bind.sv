@@ -24,17 +24,11 @@ bind sqb_hdr_dma_rd sqb_hdr_dma_chk u_dma_chk (
     .tag_valid(tag_valid),
     .push_valid(push_valid),
     .held(held),
-    .head_ready({
-      u_stream_ref.head_ready,
-      u_stream_e2.head_ready,
-      u_stream_e1.head_ready,
-      u_stream_e0.head_ready
-    }),
-    .head_push({
-      u_stream_ref.read_pending,
-      u_stream_e2.read_pending,
-      u_stream_e1.read_pending,
-      u_stream_e0.read_pending
+    .buffer_ready({
+      u_stream_ref.buffer_ready,
+      u_stream_e2.buffer_ready,
+      u_stream_e1.buffer_ready,
+      u_stream_e0.buffer_ready
     }),
     .take({u_stream_ref.take, u_stream_e2.take, u_stream_e1.take, u_stream_e0.take})
 );
@@ -63,6 +57,6 @@ bind sqb_hdr_dma_wr sqb_hdr_dma_wr_chk u_dma_wr_chk (
     .stats_ready  (stats.ready),
     .stats_last   (stats.last),
     .held         (held),
-    .head_ready   (head_ready),
-    .head_push    (read_pending)
+    .buffer_push  (push_valid),
+    .buffer_ready (buffer_ready)
 );

@@ -35,8 +35,7 @@ module sqb_hdr_dma_chk
     input logic tag_valid,
     input logic [STREAMS-1:0] push_valid,
     input logic [STREAMS-1:0][HELD_W-1:0] held,
-    input logic [STREAMS-1:0] head_ready,
-    input logic [STREAMS-1:0] head_push,
+    input logic [STREAMS-1:0] buffer_ready,
     input logic [STREAMS-1:0] take
 );
   localparam int unsigned OUTSTANDING_W = 8;
@@ -75,8 +74,8 @@ module sqb_hdr_dma_chk
     a_buffer_overflow :
     assert property (@(posedge clk) disable iff (!rst_n) held[s] <= HELD_W'(STREAM_BEATS));
 
-    a_head_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n) head_push[s] |-> head_ready[s]);
+    a_buffer_refused :
+    assert property (@(posedge clk) disable iff (!rst_n) push_valid[s] |-> buffer_ready[s]);
   end
 
   // Track stop and the first error of a frame

@@ -34,8 +34,8 @@ module sqb_hdr_dma_wr_chk
 
     // Unit state
     input logic [HELD_W-1:0] held,
-    input logic head_ready,
-    input logic head_push
+    input logic buffer_push,
+    input logic buffer_ready
 );
   localparam int unsigned OWED_W = 8;
   localparam int unsigned LEN_SLOTS = 16;
@@ -154,8 +154,8 @@ module sqb_hdr_dma_wr_chk
   a_buffer_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) held <= HELD_W'(OUT_BEATS));
 
-  a_head_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) head_push |-> head_ready);
+  a_buffer_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_push |-> buffer_ready);
 
   // The record is 17 beats with last on the final one
   a_stats_last :

@@ -102,9 +102,13 @@ mutants:
 formal:
 	$(PYTHON) dv/formal/run.py
 
-# Measure line and branch coverage of the BNN block's RTL over its suite on Verilator
+# Measure line and branch coverage of each selected block's RTL over its suite on Verilator, and
+# check each block's figures and plan on their own
 coverage:
-	$(PYTHON) dv/coverage.py --block bnn
+	@status=0; for block in $(BLOCKS); do \
+	  echo "coverage: block $$block"; \
+	  $(PYTHON) dv/coverage.py --block $$block || status=1; \
+	done; exit $$status
 
 clean:
 	rm -rf build

@@ -15,16 +15,63 @@ sys.path.insert(0, str(ROOT / "dv" / "tests"))
 from run import collect  # noqa: E402
 from suite import SUITE  # noqa: E402
 
-BUILD = ROOT / "build" / "coverage"
-EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
-PLAN = ROOT / "doc" / "test_plan.rst"
-COVER_SOURCES = ROOT / "dv" / "checkers"
+DATA = ROOT / "build" / "coverage"
 UNREACHABLE_HEADING = "Points that cannot be hit"
 POINT = re.compile(r"``(c_[a-z0-9_]+)``")
 LABEL = re.compile(r"^\s*(c_[a-z0-9_]+)\s*:\s*$")
 HEADING_RULE = re.compile(r"^([=\-~^\"'`#*+])\1+\s*$")
 TARGET = 90.0
 PROCEDURAL = re.compile(r"\b(always|always_ff|always_comb|initial)\b")
+
+
+# Sources, exclusions, plan, cover modules and report folder of each block
+BLOCKS = {
+    "bnn": {
+        "builds": ["rtl/sqb_default.f", "rtl/sqb_lanes8.f", "rtl/sqb_lanes32.f", "rtl/sqb_vec128.f",
+                   "rtl/sqb_spadq.f"],
+        "exclusions": ROOT / "dv" / "coverage_exclusions.txt",
+        "plan": ROOT / "doc" / "test_plan.rst",
+        "cover_sources": ROOT / "dv" / "checkers",
+        "cover_glob": "*_cov.sv",
+        "report": DATA,
+    },
+    "hdr": {
+        "builds": ["rtl/sqb_hdr_default.f", "rtl/sqb_hdr_narrow.f"],
+        "exclusions": ROOT / "dv" / "tests" / "hdr" / "coverage_exclusions.txt",
+        "plan": ROOT / "doc" / "hdr" / "test_plan.rst",
+        "cover_sources": ROOT / "dv" / "tests" / "hdr" / "checkers",
+        "cover_glob": "sqb_hdr_*_cov.sv",
+        "report": DATA / "hdr",
+    },
+}
+
+EXCLUSIONS = BLOCKS["bnn"]["exclusions"]
+PLAN = BLOCKS["bnn"]["plan"]
+COVER_SOURCES = BLOCKS["bnn"]["cover_sources"]
+COVER_GLOB = BLOCKS["bnn"]["cover_glob"]
+REPORT = BLOCKS["bnn"]["report"]
+BUILDS = BLOCKS["bnn"]["builds"]
+BLOCK = "bnn"
+
+
+def select_block(block):
+    """Point the sources, exclusions, plan, cover modules and report folder at one block."""
+    global EXCLUSIONS, PLAN, COVER_SOURCES, COVER_GLOB, REPORT, BUILDS, BLOCK
+    settings = BLOCKS[block]
+    EXCLUSIONS = settings["exclusions"]
+    PLAN = settings["plan"]
+    COVER_SOURCES = settings["cover_sources"]
+    COVER_GLOB = settings["cover_glob"]
+    REPORT = settings["report"]
+    BUILDS = settings["builds"]
+    BLOCK = block
+
+
+def unit_of(path):
+    """Group a file under its folder, or under its module for the HDR block, whose units share one."""
+    if BLOCK == "hdr" and path.startswith("rtl/hdr/"):
+        return Path(path).stem.removeprefix("sqb_hdr_")
+    return path.split("/")[1] if path.count("/") > 1 else "top"
 
 
 class FileLists:
@@ -37,8 +84,8 @@ class FileLists:
 def rtl_files():
     """RTL sources of every shipped build, less the macro simulation models."""
     files = set()
-    for build in ("default", "lanes8", "lanes32", "vec128", "spadq"):
-        for source in collect(FileLists([f"rtl/sqb_{build}.f"]))["sources"]:
+    for build in BUILDS:
+        for source in collect(FileLists([build]))["sources"]:
             relative = Path(source).relative_to(ROOT).as_posix()
             if not relative.startswith("rtl/common/macro_models/"):
                 files.add(relative)
@@ -131,7 +178,7 @@ def cover_labels():
     """Labels of the cover points in the bound cover modules, with the file of each."""
     labels = {}
     problems = []
-    for source in sorted(COVER_SOURCES.glob("*_cov.sv")):
+    for source in sorted(COVER_SOURCES.glob(COVER_GLOB)):
         for line in source.read_text().splitlines():
             match = LABEL.match(line)
             if not match:
@@ -198,7 +245,8 @@ def check_plan(merged):
     report.append(f"{hit} of {len(required)} plan points hit, {len(unreachable)} listed as unreachable")
     text = "\n".join(report)
     print(text)
-    (BUILD / "cover_points.txt").write_text(text + "\n")
+    REPORT.mkdir(parents=True, exist_ok=True)
+    (REPORT / "cover_points.txt").write_text(text + "\n")
     return failures
 
 
@@ -221,10 +269,12 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--tier", default="ci", help="suite tier to run (ci or all)")
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--block", default="bnn", choices=["bnn", "hdr"])
+    parser.add_argument("--block", default="bnn", choices=sorted(BLOCKS),
+                        help="block whose RTL, exclusions, plan and cover points are checked")
     parser.add_argument("--report-only", action="store_true",
                         help="report from the data of the last run without running the suite")
     args = parser.parse_args()
+    select_block(args.block)
 
     failures = []
     entries = [e for e in SUITE if e.get("kind") != "pytest" and e["block"] == args.block]
@@ -244,7 +294,7 @@ def main():
     # Gather the data files
     data_files = []
     for entry in entries:
-        data = BUILD / entry["name"] / "coverage.dat"
+        data = DATA / entry["name"] / "coverage.dat"
         if data.exists():
             data_files.append(data)
         else:
@@ -255,8 +305,9 @@ def main():
         return 1
 
     # Merge and convert
-    merged = BUILD / "merged.dat"
-    info = BUILD / "merged.info"
+    REPORT.mkdir(parents=True, exist_ok=True)
+    merged = REPORT / "merged.dat"
+    info = REPORT / "merged.info"
     print(f"coverage: merging {len(data_files)} data files", flush=True)
     for command in (["verilator_coverage", "--write", str(merged), *map(str, data_files)],
                     ["verilator_coverage", "--write-info", str(info), str(merged)]):
@@ -299,7 +350,7 @@ def main():
                 print(f"coverage: {path} not measured: {entry['reason']}")
             if not unbuilt and PROCEDURAL.search((ROOT / path).read_text()):
                 failures.append(f"{path} has procedural code but no coverage points")
-        unit = path.split("/")[1] if path.count("/") > 1 else "top"
+        unit = unit_of(path)
         for index in range(4):
             units[unit][index] += counts[index]
             totals[index] += counts[index]
@@ -324,7 +375,7 @@ def main():
     report.append(f"{skipped} points excluded by {EXCLUSIONS.relative_to(ROOT)}")
     text = "\n".join(report)
     print(text)
-    (BUILD / "report.txt").write_text(text + "\n")
+    (REPORT / "report.txt").write_text(text + "\n")
 
     # Check the test plan's cover points
     print("coverage: checking the test plan's cover points", flush=True)

@@ -1,0 +1,33 @@
+// HDR frame control cover binding
+
+bind sqb_hdr_ctrl sqb_hdr_ctrl_cov u_ctrl_cov (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .enable       (ctl.enable),
+    .abort        (ctl.abort),
+    .resume       (ctl.resume),
+    .busy         (busy),
+    .running      (state == STATE_RUN),
+    .teardown     (state == STATE_TEARDOWN),
+    .halted       (ctl.halted),
+    .take         (take),
+    .complete     (complete),
+    .error_in     (error_in),
+    .error_valid  (error_valid),
+    .abort_pending(abort_pending),
+    .done         (ctl.done),
+    .error        (ctl.error),
+    .error_stream (ctl.error_stream),
+    .error_resp   (ctl.error_resp),
+    .issuing      (issuing),
+    .issue        (issue),
+    .slot_flush   (slot_flush),
+    .flush_row    (flush_row),
+    .column       (column),
+    .row          (row),
+    .used         (used),
+    .px_valid     (px_valid),
+    .needs_credit (needs_credit),
+    .credit_free  (credit_free),
+    .credits      (credits)
+);

@@ -220,7 +220,9 @@ module sqb_hdr_ctrl
             state <= STATE_IDLE;
           end
         end
+        // The state is reset and only ever takes a listed value, so this arm is never taken
         default: begin
+          /* verilator coverage_block_off */
           state <= STATE_IDLE;
         end
       endcase

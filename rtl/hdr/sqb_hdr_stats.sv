@@ -145,7 +145,9 @@ module sqb_hdr_stats
             end
           end
         end
+        // The state is reset and only ever takes a listed value, so this arm is never taken
         default: begin
+          /* verilator coverage_block_off */
           state <= STATS_GATHER;
           stats.valid <= 1'b0;
         end

@@ -80,4 +80,5 @@ HDR_SUITE = [
     WINDOW,
     dict(WINDOW, name="hdr_window_narrow", filelists=NARROW),
     top("frames"),
+    top("plan"),
 ]

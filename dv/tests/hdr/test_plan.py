@@ -100,6 +100,13 @@ async def test_error_on_each_stream(dut):
     curves = typical_curves()
     await bench.program_curves(0, curves)
     await bench.program_globals(make_job(rng, 16, 8).globals_)
+
+    # Resume while not halted is ignored
+    await bench.write("CTRL", RESUME)
+    status = await bench.fields("STATUS")
+    assert status == {"BUSY": 0, "HALTED": 0, "ABORTING": 0, "QUEUE_LEVEL": 0}, f"STATUS {status} after RESUME"
+    assert await bench.read("INT_STATUS") == 0, "RESUME while not halted raised an interrupt"
+
     cases = [(Stream.E0, 2), (Stream.E1, 3), (Stream.E2, 2), (Stream.REF, 3), (Stream.OUT, 2), (Stream.STATS, 3)]
     done_count = 0
     for index, (stream, resp) in enumerate(cases):

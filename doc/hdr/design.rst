@@ -239,7 +239,12 @@ Buffers
 ~~~~~~~
 
 Each buffer is a 64-entry register file behind ``sqb_ram_2p`` with a
-two-entry read-ahead head in flops, so a beat can leave in every cycle.
+two-entry head in flops that is filled ahead of use. The OUT buffer refills
+its head in the cycle in which a beat leaves, so W beats leave back to back. A
+stream buffer refills its head from registers only, which keeps the pixel take
+off the RAM's read enable. Every beat of a row holds at least two pixels, so a
+stream beat leaves at most every other cycle, and the two-entry head keeps up
+with one pixel a cycle.
 
 .. list-table::
    :header-rows: 1
@@ -279,7 +284,9 @@ Read bursts
 Each stream walks its rows from its base, adding the stride once per row, and
 splits each row of ``ceil(W / 8)`` beats into bursts of at most 16 beats that
 end at a 4 KiB boundary and at the row end. The size of a stream's next burst
-is computed in the cycle after each burst, from registers.
+is computed in the cycle after each burst and its room check in the cycle
+after that, both from registers, so one stream requests at most every third
+cycle.
 
 A stream may request a burst only when its buffer can hold every beat of it.
 The read side keeps a count for each stream of the beats requested and not
@@ -295,6 +302,26 @@ stream and length of up to eight outstanding bursts and routes each R beat to
 its stream, so at most eight reads are outstanding. At 0.5 beats per output
 pixel and about 150 cycles of latency, about 75 beats are in flight, which
 eight bursts of 16 beats cover.
+
+Bursts end at the row end, so rows under 128 pixels give bursts under 16
+beats, and eight outstanding bursts then cover fewer beats than the latency
+needs. The unit test measures these read rates with all four streams taken
+together, 120 cycles of read latency and 30 % R stalls:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30
+
+   * - Width (pixels)
+     - Pixels per cycle
+   * - 640
+     - 1.00
+   * - 128
+     - 1.00
+   * - 64
+     - 0.95
+   * - 32
+     - 0.53
 
 Write bursts
 ~~~~~~~~~~~~
@@ -334,9 +361,15 @@ is high when no read is outstanding and no beat is on its way to a buffer.
 The write side completes the bursts whose addresses are already out, with
 their real data, drops later pixels and record beats, and then drops the beats
 left in the OUT buffer that no burst took. No credit is returned for dropped
-beats, and no record is written. ``wr.idle`` is high when every issued burst
-has its response and the OUT buffer is empty, so it can come a few cycles
-after the last response of a stopped frame.
+beats, and no record is written. A stop that comes after the record's first
+burst is issued lets that burst complete, so stop the write side before the
+record if no part of it may reach memory. ``wr.idle`` is high when every
+issued burst has its response and the OUT buffer is empty, so it can come a
+few cycles after the last response of a stopped frame.
+
+An error response on a burst that completes after a stop is still reported,
+if it is the frame's first, so frame control decides whether an error during
+an abort counts.
 
 Both sides take the frame from ``cfg.frame`` in the cycle of their start
 pulse, so ``cfg.frame`` must hold the new frame in that cycle. Pixels are

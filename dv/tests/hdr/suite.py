@@ -69,10 +69,19 @@ HDR_SUITE = [
         "env": ["HDR_MAX_WIDTH=256"],
         "random_init": "sqb_hdr_regs",
     },
-    # The DMA bench builds from its own list, so it runs before the other units exist
+    # The DMA bench builds from its own list of the DMA units, the package and their interfaces
     {
         **unit("dma", "sqb_hdr_dma_tb"),
         "filelists": ["dv/tests/hdr/unit/dma/dma_tb.f", "rtl/macro_models.f"],
+        "random_init": "sqb_hdr_dma_tb",
+    },
+    {
+        **unit("dma", "sqb_hdr_dma_tb"),
+        "name": "hdr_dma_narrow",
+        "filelists": ["dv/tests/hdr/unit/dma/dma_tb.f", "rtl/macro_models.f"],
+        "defines": ["SQB_HDR_MAX_WIDTH=256"],
+        "env": ["HDR_MAX_WIDTH=256"],
+        "random_init": "sqb_hdr_dma_tb",
     },
     dict(unit("merge", "sqb_hdr_merge_tb", extra=checkers("tone")),
          filelists=["dv/tests/hdr/unit/merge/merge_tb.f"]),

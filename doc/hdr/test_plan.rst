@@ -209,8 +209,8 @@ Denoise
    * - The motion level n clamps at 4,095 with the reference on
      - ``unit/window/test_window.test_motion_extremes``
      - ``c_motion_clamped``
-   * - Alpha 0: the output is the reference
-     - ``unit/window/test_window.test_motion_extremes``
+   * - Alpha 0 with the reference on: the output is the reference
+     - ``unit/window/test_window.test_reference_only``
      - ``c_alpha_zero``
    * - Alpha 64 with the reference on: the output is the filtered value
      - ``unit/window/test_window.test_motion_extremes``
@@ -237,7 +237,7 @@ Statistics
      - ``unit/stats/test_stats.test_frames``
      - ``c_hist_bin_last``
    * - The record waits because the OUT buffer is full
-     - ``unit/dma/test_dma.write_frames``
+     - ``unit/dma/test_dma.write_backpressure``
      - ``c_record_held``
    * - The record is written in its own bursts after the last row
      - ``test_frames.test_one_exposure``
@@ -281,7 +281,7 @@ A push point is hit in the cycle in which the push takes effect.
      - ``c_push_stride``
    * - A push in the cycle in which frame control takes the head of a full
        queue is refused with ``FULL``
-     - ``unit/host/test_host.test_random_traffic``
+     - ``unit/host/test_host.test_queue_full_and_take``
      - ``c_push_at_take``
    * - A push accepted while ``ABORTING`` is set
      - ``test_plan.test_push_while_aborting``
@@ -309,7 +309,7 @@ Curve banks
      - ``c_bank_refused_queued``
    * - A write into a queued frame's bank in the cycle in which that frame
        starts is refused
-     - ``test_plan.test_bank_write_at_start``
+     - ``unit/host/test_host.test_bank_guard``
      - ``c_bank_refused_at_start``
    * - A write into the other bank while a frame runs is taken, and the
        next frame uses it
@@ -423,7 +423,7 @@ request.
      - ``c_reset_mid_traffic``
    * - A register access is offered in the first cycle after ``rst_n``
        rises
-     - ``test_frames.test_reset_mid_frame``
+     - ``unit/host/test_host.test_first_cycle_after_reset``
      - ``c_axil_after_reset``
 
 Flow control and credits
@@ -463,8 +463,9 @@ Flow control and credits
    * - Eight read bursts outstanding
      - ``unit/dma/test_dma.read_throughput``
      - ``c_reads_outstanding_8``
-   * - Eight write bursts waiting for their responses
-     - ``unit/dma/test_dma.write_frames``
+   * - Eight write bursts waiting for their responses, with the write
+       responses held back
+     - ``test_plan.test_write_responses_held``
      - ``c_writes_outstanding_8``
    * - A 16-beat read burst
      - ``test_frames.test_wide_frame``

@@ -229,3 +229,44 @@ async def test_abort_twice(dut):
     status = await bench.fields("STATUS")
     assert status == {"BUSY": 0, "HALTED": 0, "ABORTING": 0, "QUEUE_LEVEL": 0}, f"STATUS {status}"
     await run_clean(bench, rng, allocator, 0x431, 0)
+
+
+async def count_write_requests(bench, counts):
+    """Count accepted write bursts on the memory port"""
+    dut = bench.dut
+    while True:
+        await RisingEdge(dut.clk)
+        if str(dut.m_axi_awvalid.value) == "1" and str(dut.m_axi_awready.value) == "1":
+            counts["aw"] += 1
+
+
+@cocotb.test()
+async def test_write_responses_held(dut):
+    """Write responses held back until the block stops issuing write bursts, then the frame completes"""
+    bench, rng, allocator = await setup(dut, 25)
+    curves = typical_curves()
+    await bench.program_curves(0, curves)
+    job = new_job(bench, rng, allocator, 256, 16, exposures=1, cfa=2, frame_id=0x440, curves=curves)
+    await bench.program_globals(job.globals_)
+    counts = {"aw": 0}
+    monitor = cocotb.start_soon(count_write_requests(bench, counts))
+
+    # Hold every write response until no new burst has been issued for a while
+    bench.dram.set_stalls(0.3, 1.0)
+    responses = len(bench.write_responses)
+    assert await bench.push(job) == Reason.ACCEPTED
+    last, quiet = 0, 0
+    while quiet < 1000:
+        await bench.cycles(100)
+        quiet = quiet + 100 if counts["aw"] == last else 0
+        last = counts["aw"]
+    waiting = counts["aw"] - (len(bench.write_responses) - responses)
+    bench.log.info("%d write bursts issued, %d waiting for their responses", counts["aw"], waiting)
+    assert waiting > 0, "no write burst was issued"
+    assert (await bench.fields("DONE_STATUS"))["COUNT"] == 0, "the frame completed without its responses"
+
+    # Release the responses and check the frame
+    bench.dram.set_stalls(0.3, 0.3)
+    await bench.wait_frames(1)
+    monitor.cancel()
+    verify(bench, [job])

@@ -6,7 +6,9 @@ module sqb_hdr_host_cov
     input logic clk,
     input logic rst_n,
 
-    // Register port responses
+    // Register port
+    input logic s_axil_awvalid,
+    input logic s_axil_arvalid,
     input logic [1:0] s_axil_bresp,
     input logic s_axil_bvalid,
     input logic s_axil_bready,
@@ -38,8 +40,13 @@ module sqb_hdr_host_cov
   localparam int unsigned CTRL_ABORT = 1;
   localparam int unsigned CTRL_RESUME = 2;
 
+  logic rst_n_q;
   logic running_names;
   logic queued_names;
+
+  always_ff @(posedge clk) begin
+    rst_n_q <= rst_n;
+  end
 
   assign running_names = run_valid && (run_bank == write_bank);
   assign queued_names = ((level != '0) && (entry_bank_first == write_bank)) ||
@@ -101,4 +108,8 @@ module sqb_hdr_host_cov
   c_axil_read_slverr :
   cover property (@(posedge clk) disable iff (!rst_n)
       s_axil_rvalid && s_axil_rready && s_axil_rresp == RESP_SLVERR);
+
+  // Register access offered in the first cycle after reset
+  c_axil_after_reset :
+  cover property (@(posedge clk) !rst_n_q && rst_n && (s_axil_awvalid || s_axil_arvalid));
 endmodule

@@ -3,6 +3,8 @@
 bind sqb_hdr_regs sqb_hdr_host_cov u_host_cov (
     .clk              (clk),
     .rst_n            (rst_n),
+    .s_axil_awvalid   (s_axil_awvalid),
+    .s_axil_arvalid   (s_axil_arvalid),
     .s_axil_bresp     (s_axil_bresp),
     .s_axil_bvalid    (s_axil_bvalid),
     .s_axil_bready    (s_axil_bready),

@@ -6,10 +6,6 @@ module sqb_hdr_top_cov
     input logic clk,
     input logic rst_n,
 
-    // Register port
-    input logic s_axil_awvalid,
-    input logic s_axil_arvalid,
-
     // Memory port
     input logic m_axi_arvalid,
     input logic m_axi_arready,
@@ -73,8 +69,4 @@ module sqb_hdr_top_cov
   // Reset with read and write bursts in flight
   c_reset_mid_traffic :
   cover property (@(posedge clk) rst_n_q && !rst_n && reads_open != '0 && writes_open != '0);
-
-  // Register access offered in the first cycle after reset
-  c_axil_after_reset :
-  cover property (@(posedge clk) !rst_n_q && rst_n && (s_axil_awvalid || s_axil_arvalid));
 endmodule

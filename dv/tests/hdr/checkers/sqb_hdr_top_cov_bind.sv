@@ -3,8 +3,6 @@
 bind sqb_hdr_top sqb_hdr_top_cov u_top_cov (
     .clk           (clk),
     .rst_n         (rst_n),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_arvalid(s_axil_arvalid),
     .m_axi_arvalid (m_axi_arvalid),
     .m_axi_arready (m_axi_arready),
     .m_axi_rvalid  (m_axi_rvalid),

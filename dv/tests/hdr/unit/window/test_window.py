@@ -394,6 +394,25 @@ async def test_motion_extremes(dut):
 
 
 @cocotb.test()
+async def test_reference_only(dut):
+    """A motion curve that starts at 0, with n held at 0, gives alpha 0 and returns the reference"""
+    bench = await new_bench(dut)
+    curves = random_curves(bench.rng)
+    curves["inv_sigma"] = [0] * SIGMA_KNOTS
+    curves["motion"][0] = 0
+    frame = random_frame(bench.rng, 20, 8, True, curves=curves)
+
+    # Confirm from the model that every pixel takes its reference
+    for y in range(frame["height"]):
+        for x in range(frame["width"]):
+            taps, diffs, r = window_taps(frame, x, y)
+            assert denoise(taps, diffs, r, frame) == r, f"({x}, {y}) does not take the reference"
+
+    await bench.run_frame(frame)
+    bench.check(frame, "alpha 0")
+
+
+@cocotb.test()
 async def test_reset_mid_frame(dut):
     """Reset in the middle of a frame, then a frame that starts in the first cycle after it"""
     bench = await new_bench(dut)

@@ -142,7 +142,8 @@ stage. A stage that a frame does not use hits none of them.
    * - The first tone segment (merged value below 4)
      - ``unit/merge/test_merge.test_tone_edges``
      - ``c_tone_first_segment``
-   * - The last tone segment (merged value of 2^19 or more)
+   * - The last tone segment (merged value of 2^19 or more), which the 74
+       knots make addressable (design review HDR-6)
      - ``unit/merge/test_merge.test_tone_edges``
      - ``c_tone_last_segment``
 
@@ -186,7 +187,7 @@ all.
      - ``unit/window/test_window.test_smallest_frame``
      - ``c_mirror_column_next_to_last``
    * - A line buffer is written again with a later row, so the four buffers
-       wrap
+       wrap (design review HDR-3)
      - ``unit/window/test_window.test_random_sizes``
      - ``c_line_buffer_wrap``
 
@@ -200,6 +201,10 @@ Denoise
    * - Feature
      - Test
      - Cover point
+   * - An outer tap exactly at the unrounded sigma threshold is included
+       (design review HDR-4)
+     - ``unit/window/test_window.test_threshold_edge``
+     - ``c_sigma_at_threshold``
    * - Every tap within the sigma threshold (nine taps averaged)
      - ``unit/window/test_window.test_threshold_edge``
      - ``c_sigma_all_taps``

@@ -8,7 +8,6 @@ from hdrmodel import typical_curves
 from hdrtb import (Allocator, HdrBench, Interrupt, Reason, Stream, bank_base, check_output, check_reads, describe,
                    inject, make_job, make_value, place, predict)
 
-ENABLE = make_value("CTRL", ENABLE=1)
 ABORT = make_value("CTRL", ENABLE=1, ABORT=1)
 RESUME = make_value("CTRL", ENABLE=1, RESUME=1)
 TONE_OFFSET = 0x100
@@ -164,9 +163,9 @@ async def test_bank_switch(dut):
     tone = bank_base(1) + TONE_OFFSET
     before = await bench.read_addr(tone)
     resp = await bench.write_raw(tone, before ^ 0x3F)
-    if (await bench.fields("STATUS"))["BUSY"]:
-        assert resp == 2, f"a write into the running bank answered {resp}"
-        assert await bench.read_addr(tone) == before, "a refused write changed the running bank"
+    assert (await bench.fields("STATUS"))["BUSY"], "the frame ended before the write into its bank"
+    assert resp == 2, f"a write into the running bank answered {resp}"
+    assert await bench.read_addr(tone) == before, "a refused write changed the running bank"
 
     # Rewrite the free bank while the frame runs
     await bench.program_curves(0, second_curves)
@@ -251,7 +250,9 @@ async def test_write_responses_held(dut):
     counts = {"aw": 0}
     monitor = cocotb.start_soon(count_write_requests(bench, counts))
 
-    # Hold every write response until no new burst has been issued for a while
+    # Let the memory queue 16 responses instead of its default of two, so that the block's own
+    # limit stops the bursts, and hold every response until no new burst has been issued for a while
+    bench.dram.write_if.b_channel.queue_occupancy_limit = 16
     bench.dram.set_stalls(0.3, 1.0)
     responses = len(bench.write_responses)
     assert await bench.push(job) == Reason.ACCEPTED

@@ -47,8 +47,9 @@ Tests are named as module and case. A top-level module is named alone (for
 example ``test_frames.test_smallest_frame``), and a unit module with its
 folder under ``dv/tests/hdr`` (for example
 ``unit/window/test_window.test_widest_frame``). A point is hit in the cycle
-named in its row, from the unit's ports and the internal signals that its
-checker already uses.
+named in its section or row, and the cover modules read the units' ports and
+internal signals, such as the state and the pipeline flags, through their
+bindings.
 
 Frames and formats
 ------------------

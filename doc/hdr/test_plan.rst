@@ -219,7 +219,7 @@ Denoise
      - ``unit/window/test_window.test_reference_only``
      - ``c_alpha_zero``
    * - Alpha 64 with the reference on: the output is the filtered value
-     - ``unit/window/test_window.test_motion_extremes``
+     - ``test_frames.test_two_exposures``
      - ``c_alpha_one``
 
 Statistics

@@ -11,6 +11,7 @@ bind sqb_hdr_stats sqb_hdr_stats_chk u_stats_chk (
     .update_valid(update_valid),
     .update_bin  (update_bin),
     .update_value(update_value),
+    .out_pixel   (out.pixel),
     .histogram   (histogram),
     .pixel_count (pixel_count),
     .record_valid(stats.valid),

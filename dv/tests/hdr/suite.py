@@ -104,4 +104,5 @@ HDR_SUITE = [
     top("narrow", filelists=NARROW),
     # One full-size frame takes too long for the per-landing run
     dict(top("perf", env=["HDR_LONG=1"], tier="long", sim="verilator", timeout=7200), name="hdr_top_perf_long"),
+    top("plan"),
 ]

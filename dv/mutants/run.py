@@ -176,16 +176,26 @@ def run_baseline(suite, row, timeout):
     return suite, result, seconds
 
 
-def run_row(row, baseline, timeout):
+def run_proof(row, table, timeout):
+    """Run the row's equivalence proof; a failed, undecided or unfinished proof is no pass."""
+    command = [sys.executable, str(ROOT / "dv" / "mutants" / "equiv" / "prove.py"), row["id"], "--table", table]
+    try:
+        proof = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "timeout", f"equivalence proof over {timeout} s"
+    if proof.returncode == 0:
+        return "equivalent", "by its equivalence proof"
+    return "survived", "its equivalence proof fails"
+
+
+def run_row(row, baseline, timeout, table):
     start = time.time()
 
     # Rows proved equivalent are checked again by their proof, not by a test
     if row["result"] == "equivalent":
-        proof = subprocess.run([sys.executable, str(ROOT / "dv" / "mutants" / "equiv" / "prove.py"), row["id"]],
-                               cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                               timeout=timeout)
-        result = "equivalent" if proof.returncode == 0 else "survived"
-        return row, result, "by its equivalence proof", time.time() - start
+        result, detail = run_proof(row, table, timeout)
+        return row, result, detail, time.time() - start
 
     base_result, base_seconds = baseline
     if base_result != "survived":
@@ -236,7 +246,8 @@ def main():
                 outcome = future.result()
                 if isinstance(outcome[0], str):
                     suite, result, seconds = outcome
-                    pending |= {pool.submit(run_row, row, (result, seconds), args.timeout)
+                    pending |= {pool.submit(run_row, row, (result, seconds), args.timeout,
+                                                 str(Path(args.table).resolve()))
                                 for row in by_suite[suite]}
                     continue
                 row, result, detail, seconds = outcome

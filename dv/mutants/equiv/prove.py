@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Prove a mutant of the write engine equivalent to the design on the outputs that matter."""
+"""Prove a mutant of a table equivalent to the design on the outputs that matter."""
 
 import argparse
+import re
 import shutil
 import subprocess
 import sys
@@ -12,25 +13,45 @@ ROOT = HERE.parent.parent.parent
 sys.path.insert(0, str(HERE.parent))
 from run import TABLE, read_table  # noqa: E402
 
-SOURCES = ["rtl/common/sqb_pkg.sv", "rtl/common/sqb_dma_wr_if.sv", "rtl/common/sqb_fifo.sv",
-           "rtl/dma/sqb_dma_wr.sv"]
-MODULE = "sqb_dma_wr"
+
+def setup_folder(table):
+    """Each table keeps its rows' proof setups in an equiv folder beside it."""
+    return Path(table).resolve().parent / "equiv"
+
+
+def referenced_files(config):
+    """Give the names of the SystemVerilog files that a proof configuration reads."""
+    text = "\n".join(line for line in config.read_text().splitlines() if not line.lstrip().startswith("#"))
+    return sorted({Path(name).name for name in re.findall(r"[\w./-]+\.sv\b", text)})
+
+
+def design_source(name):
+    """Find a design file by name under rtl/; every name there is unique."""
+    matches = sorted((ROOT / "rtl").rglob(name))
+    if len(matches) != 1:
+        raise SystemExit(f"equiv: {name} is not one file under rtl/ ({len(matches)} found)")
+    return matches[0]
 
 
 def make_copy(row, work):
     """Write the mutated module under the design's name for eqy and under its own for the miter."""
+    module = Path(row["file"]).stem
     text = (ROOT / row["file"]).read_text()
     lines = text.split("\n")
     index = int(row["line"]) - 1
-    if row["old"] not in lines[index]:
+    if not 0 <= index < len(lines) or row["old"] not in lines[index]:
         matches = [i for i, line in enumerate(lines) if line.strip().startswith(row["old"])]
         if len(matches) != 1:
             raise SystemExit(f"{row['id']}: line not found in {row['file']}")
         index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     text = "\n".join(lines)
-    (work / f"{MODULE}_gate.sv").write_text(text)
-    (work / f"{MODULE}_mutant.sv").write_text(text.replace(f"module {MODULE}\n", f"module {MODULE}_mutant\n", 1))
+    renamed, count = re.subn(rf"^module {module}\b", f"module {module}_mutant", text, count=1, flags=re.M)
+    if count != 1:
+        raise SystemExit(f"{row['id']}: no module {module} in {row['file']}")
+    (work / f"{module}_gate.sv").write_text(text)
+    (work / f"{module}_mutant.sv").write_text(renamed)
+    return module
 
 
 def run(command, work, log_name):
@@ -45,33 +66,51 @@ def run(command, work, log_name):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("id", help="mutant id of a row on rtl/dma/sqb_dma_wr.sv")
-    parser.add_argument("--eqy", action="store_true", help="also run the .eqy configuration")
+    parser.add_argument("id", help="mutant id of a row with a proof setup")
+    parser.add_argument("--table", default=str(TABLE), help="mutant table that holds the row")
+    parser.add_argument("--eqy", action="store_true", help="also run the .eqy configuration of a row proved by its miter")
     args = parser.parse_args()
 
-    _, rows = read_table(TABLE)
+    _, rows = read_table(args.table)
     row = next((item for item in rows if item["id"] == args.id), None)
-    if row is None or row["file"] != f"rtl/dma/{MODULE}.sv":
-        raise SystemExit(f"{args.id}: no row on rtl/dma/{MODULE}.sv")
+    if row is None:
+        raise SystemExit(f"{args.id}: no such row in {args.table}")
+    setups = setup_folder(args.table)
+    miter = setups / f"{args.id}.sby"
+    flow = setups / f"{args.id}.eqy"
+    configs = [config for config in (miter, flow) if config.exists()]
+    if not configs:
+        raise SystemExit(f"{args.id}: no proof setup {args.id}.sby or {args.id}.eqy in {setups.relative_to(ROOT)}")
+
+    # Prove by the miter where the row has one, and by the equivalence flow otherwise or if asked
+    if miter.exists() and flow.exists() and not args.eqy:
+        configs = [miter]
+    if args.eqy and not flow.exists():
+        raise SystemExit(f"{args.id}: no proof setup {flow.relative_to(ROOT)}")
 
     # Gather the design, the mutated copy and the harnesses in one folder
     work = ROOT / "build" / "mutants" / "equiv" / args.id
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    for source in SOURCES:
-        shutil.copy(ROOT / source, work)
-    make_copy(row, work)
-    for name in ("sqb_dma_wr_miter.sv", "sqb_dma_wr_equiv.sv", "m26.sby", "m26.eqy"):
-        shutil.copy(HERE / name, work)
+    module = make_copy(row, work)
+    generated = {f"{module}_gate.sv", f"{module}_mutant.sv"}
+    for config in configs:
+        shutil.copy(config, work)
+    names = {name for config in configs for name in referenced_files(config)}
+    for name in sorted(names - generated):
+        source = setups / name if (setups / name).exists() else design_source(name)
+        shutil.copy(source, work)
 
-    # Run the miter proof, then the equivalence flow if asked
+    # Run the proofs
     results = {}
-    code = run(["sby", "-f", "m26.sby"], work, "sby.log")
-    results["miter"] = "pass" if code == 0 else "fail"
-    if args.eqy:
-        code = run(["eqy", "-f", "m26.eqy"], work, "eqy.log")
-        results["eqy"] = "pass" if code == 0 else "fail"
+    for config in configs:
+        if config.suffix == ".sby":
+            code = run(["sby", "-f", config.name], work, "sby.log")
+            results["miter"] = "pass" if code == 0 else "fail"
+        else:
+            code = run(["eqy", "-f", config.name], work, "eqy.log")
+            results["eqy"] = "pass" if code == 0 else "fail"
     for name, result in results.items():
         print(f"equiv: {args.id} {name} {result}")
     failed = sum(1 for result in results.values() if result != "pass")

@@ -261,7 +261,7 @@ def main():
             if row["id"] in results:
                 row["result"] = results[row["id"]]
         write_table(args.table, comments, rows)
-        report(f"mutants: results written to {Path(args.table).relative_to(ROOT)}")
+        report(f"mutants: results written to {Path(args.table).resolve().relative_to(ROOT)}")
 
     passed = sum(1 for result in results.values() if result in ("killed", "equivalent"))
     failed = len(results) - passed

@@ -46,3 +46,44 @@ hang.
        with zero-delay cell models.
      - A larger frame on the synthesized netlist takes hours in the
        simulator. The same network runs on the RTL in ``make test``.
+   * - No test drives the cycle-level outcomes of the refused register
+       writes that the specification gives in its table of requests that
+       meet (for example a ``WT_BASE`` write in the cycle a job is
+       accepted).
+     - The refused writes themselves are tested at the top level
+       (``test_guards``), and the outcomes in the table follow from the
+       registered guard conditions, read in the RTL only.
+   * - A ``JOB_PROD`` write that moves the producer index onto or past
+       ``JOB_CONS`` is not refused, so jobs posted beyond a full ring are
+       lost.
+     - The ring indices wrap, so the hardware cannot tell a full ring from
+       an empty one by the indices alone. The specification gives firmware
+       the rule of at most ``JOB_SIZE - 1`` jobs posted.
+   * - The HDR block has no layout, no proof of a routed netlist and no
+       gate-level run yet. ``make pnr``, ``make equiv`` and ``make gate``
+       take the BNN block's units only.
+     - These are release steps, and the HDR block is not released. Its
+       default build is synthesized and timed (``make synth BLOCK=hdr``).
+   * - In the HDR block, before layout, flops on paths from input ports miss
+       hold by up to 15.7 ps in ``make synth BLOCK=hdr`` (-2,574 ps in total).
+     - Synthesis does not repair hold, and the block has not been laid out.
+   * - HDR frames narrower than 128 pixels are read below one pixel a cycle
+       (about 0.95 at 64 pixels and 0.53 at 32, in the DMA unit test
+       ``read_throughput``).
+     - Read bursts end at each row end and eight are outstanding, so a short
+       row cannot keep the read latency covered. The throughput targets
+       apply to 640 and 1,920 pixel rows, where the block gives 0.990 and
+       0.997 pixels a cycle.
+   * - The HDR frame ordering proof ends at frame control's read start. The
+       read DMA is not part of it.
+     - The read DMA begins a frame's row walks only at that pulse, which the
+       unit test and the checkers cover in simulation.
+   * - No HDR test wraps ``DONE_STATUS.COUNT`` past 65,535 or makes errors on
+       two streams in the same cycle.
+     - A wrap needs 65,536 frames, and two errors in one cycle need a memory
+       model that answers on both sides at once. Both are written in the
+       specification only.
+   * - The eqy proofs of HDR mutants h20 and h25 take 8 to 12 minutes each
+       in ``make mutants``.
+     - The flow pairs the denoise unit's registers by name and proves each of
+       its 3,316 partitions. A miter of the two copies did not finish.

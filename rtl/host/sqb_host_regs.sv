@@ -147,6 +147,7 @@ module sqb_host_regs
   logic [12:0] new_evq_size;
   logic job_size_ok;
   logic evq_size_ok;
+  logic queues_sized;
   logic [INT_BITS-1:0] int_status;
   logic [INT_BITS-1:0] int_enable;
   logic [INT_BITS-1:0] int_set;
@@ -268,9 +269,14 @@ module sqb_host_regs
   assign evq_size_ok = (new_evq_size >= 13'(SIZE_MIN)) && (new_evq_size <= 13'(EVQ_MAX)) &&
       (evq_stopped_q || (new_evq_size > {1'b0, evq_prod}));
 
+  // Refuse ENABLE until both queues have a size, because a zero size would put the ring and the
+  // event slots outside their queues
+  assign queues_sized = (job_size >= 9'(SIZE_MIN)) && (evq_size >= 13'(SIZE_MIN));
+
   always_comb begin
     reg_refused = 1'b0;
     case (word_addr)
+      REG_CTRL: reg_refused = w_data[CTRL_ENABLE] && !w_data[CTRL_SOFT_RESET] && !queues_sized;
       REG_JOB_BASE: reg_refused = !ring_quiet_q;
       REG_JOB_SIZE: reg_refused = !ring_quiet_q || !job_size_ok;
       REG_JOB_PROD: reg_refused = ({1'b0, w_data[7:0]} >= job_size);

@@ -555,7 +555,7 @@ The ``CTRL`` bits act as follows:
 * SOFT_RESET starts a soft reset. It takes precedence over the other bits of
   the same write.
 
-Every write to ``CTRL`` writes ENABLE, so write ``ENABLE | ABORT`` to abort a
+Every accepted write to ``CTRL`` writes ENABLE, so write ``ENABLE | ABORT`` to abort a
 job and leave the block enabled.
 
 The ``STATUS`` bits mean:
@@ -592,6 +592,11 @@ queue. The value checked is that of the field, so a ``JOB_SIZE`` write of
 
    * - Register
      - The write is refused when
+   * - ``CTRL``
+     - The value sets ENABLE and not SOFT_RESET while ``JOB_SIZE`` or
+       ``EVQ_SIZE`` is below 2. Both reset to 0, so you must program the ring
+       and the queue before you enable the block. A refused write also drops
+       its ABORT and EVQ_RESTART bits.
    * - ``JOB_BASE``
      - ENABLE or ``STATUS.BUSY`` is set, or ``JOB_FETCH`` or ``JOB_CONS``
        differs from ``JOB_PROD``.
@@ -1351,6 +1356,11 @@ Concurrent requests
        over its event
      - The check reads only ``JOB_SIZE``, which only your writes change, so
        the outcome does not depend on the job.
+   * - ``CTRL.ENABLE`` write and a change of ``JOB_SIZE`` or ``EVQ_SIZE``
+     - The check reads only the two sizes, which only your writes and a soft
+       reset change. Register accesses run one at a time and a soft reset
+       pulse waits for the access in progress, so the write sees the sizes of
+       the writes that completed before it.
    * - ``WT_BASE`` or ``CAND_THRESH`` write as a job is accepted or as BUSY
        changes
      - The write is checked against BUSY and job acceptance one cycle before

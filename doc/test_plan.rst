@@ -414,6 +414,9 @@ it kept its value, then runs the next legal job against the model.
    * - A read from an unmapped address
      - ``test_host.unmapped_slverr``
      - ``c_axil_read_slverr``
+   * - ``CTRL.ENABLE`` set while ``JOB_SIZE`` or ``EVQ_SIZE`` is below 2
+     - ``test_guards.enable_without_queue_sizes``
+     - ``c_guard_ctrl``
    * - ``JOB_BASE`` written while enabled, busy, or with a job posted
      - ``test_guards.ring_moved_outside_rule``
      - ``c_guard_job_base``

@@ -90,10 +90,13 @@
 #define SQB_CAND_THRESH_MASK   0xFFFFu
 
 /*
- * The block refuses a write to JOB_BASE, JOB_SIZE, JOB_PROD, EVQ_BASE, EVQ_SIZE,
+ * The block refuses a write to CTRL, JOB_BASE, JOB_SIZE, JOB_PROD, EVQ_BASE, EVQ_SIZE,
  * RETRY, WT_BASE or CAND_THRESH that breaks its rule in the interface specification
- * (Register map, Changing settings). The write completes with SQB_RESP_SLVERR and the
- * register keeps its value.
+ * (Register map, Changing settings, Refused writes). The write completes with
+ * SQB_RESP_SLVERR and the register keeps its value. A CTRL write that sets
+ * SQB_CTRL_ENABLE without SQB_CTRL_SOFT_RESET is refused while JOB_SIZE is below
+ * SQB_JOB_SIZE_MIN or EVQ_SIZE is below SQB_EVQ_SIZE_MIN, so program both before you
+ * enable the block.
  */
 
 /* LAST_ERROR */

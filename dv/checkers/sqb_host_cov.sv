@@ -190,6 +190,9 @@ module sqb_host_cov
       s_axil_rvalid && s_axil_rready && s_axil_rresp == RESP_SLVERR);
 
   // Refused register writes
+  c_guard_ctrl :
+  cover property (@(posedge clk) disable iff (!host_rst_n)
+      write_refused && write_addr == REG_CTRL);
   c_guard_job_base :
   cover property (@(posedge clk) disable iff (!host_rst_n)
       write_refused && write_addr == REG_JOB_BASE);

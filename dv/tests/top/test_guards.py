@@ -279,3 +279,47 @@ async def event_queue_moved_outside_rule(dut):
     await legal_jobs(tb, runner, rng, count=3)
     outside = tb.dram.writes_in(EVQ_BASE_MOVED + 8, EVQ_BASE_MOVED + 0x4000)
     assert not outside, f"event writes outside the moved queue: {[hex(b.address) for b in outside]}"
+
+
+@cocotb.test()
+async def enable_without_queue_sizes(dut):
+    """ENABLE is refused while JOB_SIZE or EVQ_SIZE is below 2, and a legal setup then runs a job."""
+    tb = Testbench(dut, seed=88)
+    tb.watchdog(600_000)
+    await tb.reset()
+
+    tb.log.info("setting ENABLE with both sizes at their reset value of 0")
+    await expect_kept(tb, "CTRL", (0x1, 0x3, 0x5, 0xFFFFFFF7), 0)
+    assert not (await tb.regs.status())["BUSY"], "a refused ENABLE started a job"
+
+    tb.log.info("a ring of 8 slots and an event queue of size 1 or 0")
+    tb.jobs.size = 8
+    await tb.jobs.setup()
+    await expect_kept(tb, "EVQ_SIZE", (1,), 0)
+    await expect_kept(tb, "CTRL", (0x1, 0x3), 0)
+
+    tb.log.info("an event queue of 8 slots and no ring")
+    await tb.regs.control(SOFT_RESET=1)
+    while (await tb.regs.status())["SOFT_RESET"]:
+        await tb.cycles(8)
+    assert await tb.regs.read("JOB_SIZE") == 0, "the soft reset kept JOB_SIZE"
+    tb.events.size = 8
+    await tb.events.setup()
+    await expect_kept(tb, "CTRL", (0x1, 0x3), 0)
+    assert not tb.dram.reads and not tb.dram.writes, "the block reached memory while disabled"
+
+    tb.log.info("clearing ENABLE and the pulses without it are accepted")
+    await tb.regs.control(enable=0)
+    await tb.regs.control(enable=0, ABORT=1)
+    assert await tb.regs.read("CTRL") == 0
+
+    tb.log.info("a legal setup, then one job to its event")
+    await tb.configure()
+    await tb.regs.control(enable=1)
+    assert await tb.regs.read("CTRL") == 1
+    runner = Runner(tb, model_build())
+    rng = np.random.default_rng(88)
+    await runner.program(gen.chain(rng, runner.build, [Layer(CONV_BIN, k=3, cin=32, cout=64)],
+                                   bias_range=(100, 200)))
+    await legal_jobs(tb, runner, rng)
+    assert await tb.regs.read("EVQ_PROD") == 1, "the job's event is not in slot 0"

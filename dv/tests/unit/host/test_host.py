@@ -414,6 +414,7 @@ async def test_ctrl_pulses_and_irq(dut):
                 pulses.append(1)
 
     cocotb.start_soon(watch())
+    await size_queues(bench)
     await bench.write(CTRL, CTRL_ENABLE | CTRL_ABORT)
     await bench.cycles(4)
     assert len(pulses) == 1, f"abort pulsed {len(pulses)} cycles"
@@ -541,6 +542,8 @@ async def test_reset_mid_traffic(dut):
     assert await raw_write(dut, JOB_SIZE, 4) == OKAY
     bench.desc.latency = (30, 40)
     assert await raw_write(dut, JOB_PROD, 3) == OKAY
+    assert await raw_write(dut, EVQ_BASE, 0xF0000) == OKAY
+    assert await raw_write(dut, EVQ_SIZE, 64) == OKAY
     assert await raw_write(dut, CTRL, CTRL_ENABLE) == OKAY
     await bench.wait_for(lambda: len(bench.desc.requests) == 1, 100, "descriptor read")
     dut.s_axil_awaddr.value = JOB_PROD
@@ -573,6 +576,10 @@ async def test_register_guards(dut):
         got = await bench.read(addr)
         assert got == keep, f"{addr:#x} holds {got:#x} after a refused write of {value:#x}, expected {keep:#x}"
 
+    dut._log.info("ENABLE with the ring and the queue sizes at their reset value")
+    for value in (CTRL_ENABLE, CTRL_ENABLE | CTRL_ABORT, CTRL_ENABLE | CTRL_EVQ_RESTART):
+        await refused(CTRL, value, 0)
+
     dut._log.info("ring sizes out of range, and a producer index with no ring")
     for value in (0, 1, 257, 0x1FF):
         await refused(JOB_SIZE, value, 0)
@@ -581,6 +588,10 @@ async def test_register_guards(dut):
     await bench.write(JOB_SIZE, 8)
     for value in (8, 9, 200, 255):
         await refused(JOB_PROD, value, 0)
+
+    dut._log.info("ENABLE with a ring and no event queue")
+    await refused(CTRL, CTRL_ENABLE, 0)
+    await setup_queue(bench, 0xA0000, 8)
 
     dut._log.info("ring base and size while enabled, busy or not empty")
     await bench.write(CTRL, CTRL_ENABLE)
@@ -622,6 +633,10 @@ async def test_register_guards(dut):
     for value in (0, 1, 4097, 0x1FFF):
         await refused(EVQ_SIZE, value, 0)
     await setup_queue(bench, 0x90000, 4)
+
+    dut._log.info("ENABLE with a queue and no ring")
+    await refused(CTRL, CTRL_ENABLE, 0)
+    await bench.write(JOB_SIZE, 2)
 
     dut._log.info("queue base and size while enabled, busy or holding an event")
     await bench.write(CTRL, CTRL_ENABLE)
@@ -855,6 +870,7 @@ async def test_job_fetch_ring(dut):
     bench.desc.latency = (5, 25)
     posted = [0] * size
     posted_checker(bench, base, size, posted)
+    await size_queues(bench)
     await bench.write(CTRL, CTRL_ENABLE)
 
     expected = []
@@ -917,6 +933,7 @@ async def test_descriptor_checks(dut):
         bench.memory.write(base + 32 * index, desc_bytes(**fields))
     seq = Sequencer(bench, run_cycles=(1, 5))
     cocotb.start_soon(seq.run())
+    await size_queues(bench)
     await bench.write(CTRL, CTRL_ENABLE)
     await bench.write(JOB_PROD, len(cases))
     await bench.wait_for(lambda: len(seq.jobs) == len(cases), 3000, "checked jobs")
@@ -938,6 +955,7 @@ async def test_held_descriptor_error(dut):
     bench.desc.error_addrs[base + 64] = (0, DECERR)
     seq = Sequencer(bench, run_cycles=(150, 150))
     cocotb.start_soon(seq.run())
+    await size_queues(bench)
     await bench.write(CTRL, CTRL_ENABLE)
     await bench.write(JOB_PROD, 4)
     await bench.wait_for(lambda: len(seq.jobs) == 1, 500, "first job")
@@ -988,6 +1006,14 @@ async def setup_queue(bench, base, size, retry=5):
     await bench.write(EVQ_BASE, base)
     await bench.write(EVQ_SIZE, size)
     await bench.write(RETRY, retry)
+
+
+async def size_queues(bench, job_size=2, evq_base=0xF0000, evq_size=64):
+    """Give the ring and the event queue legal sizes, which a CTRL.ENABLE write needs."""
+    if await bench.read(JOB_SIZE) < 2:
+        await bench.write(JOB_SIZE, job_size)
+    if await bench.read(EVQ_SIZE) < 2:
+        await setup_queue(bench, evq_base, evq_size, retry=64)
 
 
 @cocotb.test(timeout_time=RANDOM_EVENT_CYCLES * CLOCK_NS, timeout_unit="ns")
@@ -1098,6 +1124,7 @@ async def test_event_error_restart(dut):
     bench = await setup(dut, 11)
     base, size = 0x70000, 6
     await setup_queue(bench, base, size)
+    await size_queues(bench)
     for number in range(2):
         await hand_event(dut, evt_word(0, number))
     await bench.wait_for(lambda: len(bench.wr.writes) == 2, 500, "two writes")
@@ -1159,6 +1186,7 @@ async def test_soft_reset(dut):
     await bench.write(THR_WIN + 4 * 77, 0x1ABCD)
     await bench.write(WT_BASE, 0x1230)
     await setup_queue(bench, 0x80000, 8)
+    await size_queues(bench)
     await bench.write(CTRL, CTRL_ENABLE)
     dut.ctrl_busy.value = 1
     dut.ctrl_axi_idle.value = 0

@@ -330,9 +330,9 @@ def main():
     print("coverage: checking the test plan's cover points", flush=True)
     failures += check_plan(merged)
 
-    # Check the figures and the exclusions
+    # Check the figures and the exclusions of the files measured here
     for entry in exclusions:
-        if not entry["used"]:
+        if not entry["used"] and entry["path"] in files:
             failures.append(f"an exclusion of {entry['path']} matches no coverage point")
     if line_percent < TARGET:
         failures.append(f"line coverage {line_percent:.1f} % is under {TARGET:.0f} %")

@@ -33,13 +33,17 @@ hang.
        full-size scale and cannot finish the 22 scales within the test's
        two-hour limit. ``make test-all`` names Verilator for that entry.
    * - ``make elab`` warns (SV-217) at lines of the post-processing packer and
-       the scratchpad destination port that read a register file.
+       the scratchpad destination port that read a register file, and at
+       three lines of the post-processing threshold stage that read thresholds
+       loaded from the threshold table.
      - The register file's simulation model returns x on a read of the row
        written in the same cycle. No ``sqb_ram_fifo`` makes that read, which
        the assertion ``a_ram_rows`` of its bound checker checks, and the
-       warnings go when the model returns data instead.
+       warnings go when the model returns data instead. A threshold entry has
+       no reset value and reads as x until you write it, so a layer must only
+       use thresholds that you have written.
    * - Before layout, flops on paths from input ports miss hold by up to
-       15.7 ps in ``make synth`` (-2,701 ps in total).
+       15.7 ps in ``make synth`` (-2,893 ps in total).
      - Synthesis does not repair hold. Every unit's layout repairs it and
        meets hold at both corners (``make pnr``).
    * - The gate-level network test runs one small frame (24x16) on one seed,

@@ -15,14 +15,11 @@ class AxilError(Exception):
         self.resp = resp
 
 
-class Registers:
-    """Named register access, table windows, the debug window and the perf counters."""
+class AxilPort:
+    """Raw word access on an AXI4-Lite port whose reset is active low."""
 
     def __init__(self, bus, clock, reset):
         self.master = AxiLiteMaster(bus, clock, reset, reset_active_level=False)
-        self.log = logging.getLogger("cocotb.tb.regs")
-
-    # Raw access
 
     async def read_raw(self, address):
         response = await self.master.read(address, 4)
@@ -42,6 +39,14 @@ class Registers:
         resp = await self.write_raw(address, value)
         if resp != Resp.OKAY:
             raise AxilError("write", address, resp)
+
+
+class Registers(AxilPort):
+    """Named register access, table windows, the debug window and the perf counters."""
+
+    def __init__(self, bus, clock, reset):
+        super().__init__(bus, clock, reset)
+        self.log = logging.getLogger("cocotb.tb.regs")
 
     async def write_refused(self, name, value):
         """Write a value that the block must refuse, and return what the register holds after."""

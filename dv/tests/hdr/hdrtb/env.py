@@ -6,11 +6,10 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdge
-from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster
+from cocotbext.axi import AxiBus, AxiLiteBus
 from sqbtb.dram import Dram, random_pauses
 from sqbtb.env import CONTROL_OUTPUTS, known
-from sqbtb.host import AxilError
-from sqbtb.regs import Resp
+from sqbtb.host import AxilPort
 
 from hdrmodel import bank_words
 
@@ -26,7 +25,7 @@ class FrameError(AssertionError):
     pass
 
 
-class HdrBench:
+class HdrBench(AxilPort):
     def __init__(self, dut, read_latency=120, r_stall=0.3, b_stall=0.3, request_stall=0.2, seed=1):
         self.dut = dut
         self.log = logging.getLogger("cocotb.tb")
@@ -53,8 +52,7 @@ class HdrBench:
         self.dram = Dram(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n, read_latency=read_latency,
                          r_stall=r_stall, b_stall=b_stall, seed=seed)
         self.set_request_stalls(request_stall)
-        self.master = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
-                                    reset_active_level=False)
+        AxilPort.__init__(self, AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n)
         cocotb.start_soon(self._monitor())
 
     def set_request_stalls(self, probability):
@@ -173,25 +171,6 @@ class HdrBench:
         raise AssertionError(f"watchdog expired after {cycles} cycles")
 
     # Register access
-
-    async def read_raw(self, address):
-        response = await self.master.read(address, 4)
-        return int.from_bytes(response.data, "little"), int(response.resp)
-
-    async def write_raw(self, address, value):
-        response = await self.master.write(address, (value & 0xFFFFFFFF).to_bytes(4, "little"))
-        return int(response.resp)
-
-    async def read_addr(self, address):
-        value, resp = await self.read_raw(address)
-        if resp != Resp.OKAY:
-            raise AxilError("read", address, resp)
-        return value
-
-    async def write_addr(self, address, value):
-        resp = await self.write_raw(address, value)
-        if resp != Resp.OKAY:
-            raise AxilError("write", address, resp)
 
     async def read(self, name):
         return await self.read_addr(REGISTERS[name])

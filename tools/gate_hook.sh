@@ -4,7 +4,8 @@ set -euo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 netlist=$(realpath -m "${GATE_NETLIST:-$root/build/synth/sqb_top.v}")
-test_dir=$root/dv/tests/top
+top=${GATE_TOP:-sqb_top}
+test_dir=$root/${GATE_TEST_DIR:-dv/tests/top}
 default_cases='test_host.register_reset_values test_host.bad_descriptors test_gate.network_end_to_end'
 cases=${GATE_CASES:-$default_cases}
 seed=${GATE_SEED:-1}
@@ -31,7 +32,7 @@ mkdir -p "$build_dir"
   ls "$cell_dir"/*RVT*.v "$cell_dir"/empty.v
   ls "$root"/rtl/common/macro_models/*.sv
 } > "$build_dir/sources.f"
-echo "gate: $(basename "$netlist") with $(($(wc -l < "$build_dir/sources.f") - 1)) model files"
+echo "gate: $(basename "$netlist") (top $top) with $(($(wc -l < "$build_dir/sources.f") - 1)) model files"
 
 # Select the modules and cases, all in one simulator run
 modules=$(for case in $cases; do echo "${case%%.*}"; done | awk '!seen[$0]++' | paste -sd, -)
@@ -39,9 +40,9 @@ filter="^($(echo $cases | sed 's/\./\\./g; s/ /|/g'))\$"
 echo "$cases" | tr ' ' '\n' > "$build_dir/expected.txt"
 
 # Set up cocotb
-export PYTHONPATH="$test_dir:$root/dv:$root/dv/model:$root/dv/tb${PYTHONPATH:+:$PYTHONPATH}"
+export PYTHONPATH="$test_dir:$root/dv:$root/dv/model:$root/dv/tb:$root/dv/tests/hdr${PYTHONPATH:+:$PYTHONPATH}"
 export COCOTB_TEST_MODULES="$modules"
-export COCOTB_TOPLEVEL=sqb_top
+export COCOTB_TOPLEVEL=$top
 export COCOTB_TEST_FILTER="$filter"
 export COCOTB_RANDOM_SEED="$seed"
 export COCOTB_RESULTS_FILE="$build_dir/results.xml"
@@ -68,7 +69,7 @@ start=$(date +%s)
 cd "$build_dir"
 set +e
 timeout "$limit" poppy sim --timescale 1ns/1ps -nospecify -vpi "$vpi_lib" -f "$build_dir/sources.f" \
-  --top sqb_top --seed "$seed" 2>&1 | tee "$build_dir/sim.log" | progress
+  --top "$top" --seed "$seed" 2>&1 | tee "$build_dir/sim.log" | progress
 status=${PIPESTATUS[0]}
 set -e
 if [[ $status -eq 124 ]]; then

@@ -32,3 +32,8 @@ EQUIV_CMD = tools/eqcheck_unit.sh $(PNR_UNIT) $(PNR_RESULTS)
 # The synthesized default build from X: two register and job-ring tests, then one network
 GATE_NETLIST = build/synth/sqb_top.v
 GATE_CMD = GATE_NETLIST=$(GATE_NETLIST) tools/gate_hook.sh
+
+# The synthesized default build of the HDR block from X: one frame test at the top level
+GATE_HDR_NETLIST = build/synth_hdr/sqb_hdr_top.v
+GATE_HDR_CMD = GATE_NETLIST=$(GATE_HDR_NETLIST) GATE_TOP=sqb_hdr_top GATE_TEST_DIR=dv/tests/hdr \
+  GATE_CASES=test_frames.test_smallest_frame GATE_BUILD_DIR=$(CURDIR)/build/gate_hdr tools/gate_hook.sh

@@ -11,7 +11,7 @@ export BLOCK
 include tools/tools.mk
 
 .PHONY: all lint lint-bnn lint-hdr test test-all test-verilator elab elab-bnn elab-hdr synth synth-bnn \
-  synth-hdr pnr equiv gate mutants mutants-bnn mutants-hdr formal coverage clean
+  synth-hdr pnr equiv gate gate-bnn gate-hdr mutants mutants-bnn mutants-hdr formal coverage clean
 
 all: lint test elab
 
@@ -90,9 +90,14 @@ pnr:
 equiv:
 	$(EQUIV_CMD)
 
-# Run the register tests and one network on the synthesized netlist from an unknown state
-gate:
+# Run top-level tests of each selected block on its synthesized netlist from an unknown state
+gate: $(addprefix gate-,$(BLOCKS))
+
+gate-bnn:
 	$(GATE_CMD)
+
+gate-hdr:
+	$(GATE_HDR_CMD)
 
 # Apply each planted fault of the selected blocks' mutant tables to a copy and run its unit test
 mutants: $(addprefix mutants-,$(BLOCKS))

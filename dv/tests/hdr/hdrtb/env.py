@@ -112,6 +112,7 @@ class HdrBench(AxilPort):
             await ReadOnly()
             unknown = [name for name in CONTROL_OUTPUTS if not known(getattr(self.dut, name))]
             assert not unknown, f"control outputs unknown after reset: {unknown}"
+            self.log.info("every control output is known after reset")
             await RisingEdge(self.dut.clk)
 
     async def wait_mid_burst(self, reads=4, timeout=100_000):

@@ -4,9 +4,18 @@ export PLATFORM = asap7
 export DESIGN_NAME ?= sqb_wbuf_flat
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
-# Sources of the unit, its wrapper and the shared package
-export VERILOG_FILES = $(abspath $(addprefix $(DESIGN_DIR)/../../,$(shell cd $(DESIGN_DIR)/../.. && \
-  cat rtl/common.f rtl/$(patsubst sqb_%_flat,%,$(DESIGN_NAME))/*.f 2>/dev/null)) $(DESIGN_DIR)/../$(DESIGN_NAME).sv)
+UNIT_NAME = $(patsubst sqb_%_flat,%,$(DESIGN_NAME))
+
+# Sources of the unit, its wrapper and the shared package. An HDR unit takes the HDR block's
+# list without its top, and synthesis keeps what the wrapper instantiates.
+ifneq ($(filter hdr_%,$(UNIT_NAME)),)
+UNIT_SOURCES = $(filter-out %/sqb_hdr_top.sv,$(shell cd $(DESIGN_DIR)/../.. && \
+  python3 dv/flist.py rtl/sqb_hdr_default.f 2>/dev/null))
+else
+UNIT_SOURCES = $(abspath $(addprefix $(DESIGN_DIR)/../../,$(shell cd $(DESIGN_DIR)/../.. && \
+  cat rtl/common.f rtl/$(UNIT_NAME)/*.f 2>/dev/null)))
+endif
+export VERILOG_FILES = $(UNIT_SOURCES) $(abspath $(DESIGN_DIR)/../$(DESIGN_NAME).sv)
 export SDC_FILE = $(abspath $(DESIGN_DIR)/../sqb_top.sdc)
 
 # Macros
@@ -16,6 +25,10 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+ifneq ($(filter hdr_%,$(UNIT_NAME)),)
+export ADDITIONAL_LEFS += $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+export ADDITIONAL_LIBS += $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+endif
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
@@ -26,7 +39,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan, with per-unit sizes in units/<unit>.mk
--include $(dir $(DESIGN_CONFIG))units/$(patsubst sqb_%_flat,%,$(DESIGN_NAME)).mk
+-include $(dir $(DESIGN_CONFIG))units/$(UNIT_NAME).mk
 export DIE_AREA ?= 0 0 420 420
 export CORE_AREA ?= 5 5 415 415
 export PLACE_DENSITY ?= 0.55

@@ -1,0 +1,5 @@
+# HDR host port and frame control floorplan
+
+export DIE_AREA = 0 0 130 130
+export CORE_AREA = 5 5 125 125
+export PLACE_DENSITY = 0.55

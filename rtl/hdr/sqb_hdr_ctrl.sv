@@ -211,10 +211,10 @@ module sqb_hdr_ctrl
           end
         end
         STATE_RUN: begin
-          if (complete) begin
-            state <= STATE_IDLE;
-          end else if (stop_frame) begin
-            state <= STATE_TEARDOWN;
+          // Take both ends in one branch. Chained branches that never meet leave an x in the
+          // equivalence reference for the case of neither.
+          if (complete || stop_frame) begin
+            state <= complete ? STATE_IDLE : STATE_TEARDOWN;
           end
         end
         STATE_TEARDOWN: begin
@@ -303,10 +303,8 @@ module sqb_hdr_ctrl
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ctl.halted <= 1'b0;
-    end else if (teardown_end) begin
-      ctl.halted <= error_seen && !abort_seen;
-    end else if (!busy && (ctl.abort || ctl.resume)) begin
-      ctl.halted <= 1'b0;
+    end else if (teardown_end || (!busy && (ctl.abort || ctl.resume))) begin
+      ctl.halted <= teardown_end && error_seen && !abort_seen;
     end
   end
 
@@ -340,19 +338,15 @@ module sqb_hdr_ctrl
       ctl.perf_cycles <= '0;
       ctl.perf_wait_stream <= '0;
       ctl.perf_wait_out <= '0;
-    end else if (take) begin
-      ctl.perf_cycles <= '0;
-      ctl.perf_wait_stream <= '0;
-      ctl.perf_wait_out <= '0;
-    end else if (busy) begin
-      ctl.perf_cycles <= ctl.perf_cycles + COUNT_W'(1'b1);
+    end else if (take || busy) begin
+      ctl.perf_cycles <= take ? '0 : ctl.perf_cycles + COUNT_W'(1'b1);
       for (int unsigned stream = 0; stream < READ_STREAMS; stream++) begin
-        if (issuing && !slot_flush && used[stream] && !px_valid[stream]) begin
-          ctl.perf_wait_stream[stream] <= ctl.perf_wait_stream[stream] + COUNT_W'(1'b1);
+        if (take || (issuing && !slot_flush && used[stream] && !px_valid[stream])) begin
+          ctl.perf_wait_stream[stream] <= take ? '0 : ctl.perf_wait_stream[stream] + COUNT_W'(1'b1);
         end
       end
-      if (issuing && needs_credit && !credit_free) begin
-        ctl.perf_wait_out <= ctl.perf_wait_out + COUNT_W'(1'b1);
+      if (take || (issuing && needs_credit && !credit_free)) begin
+        ctl.perf_wait_out <= take ? '0 : ctl.perf_wait_out + COUNT_W'(1'b1);
       end
     end
   end

@@ -122,9 +122,6 @@ module sqb_hdr_stats
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.start) begin
       state <= STATS_GATHER;
-      stats.valid <= 1'b0;
-      stats.last <= 1'b0;
-      beat <= '0;
     end else begin
       case (state)
         STATS_GATHER: begin
@@ -132,22 +129,10 @@ module sqb_hdr_stats
             state <= STATS_LOAD;
           end
         end
-        STATS_LOAD: begin
-          state <= STATS_SEND;
-          stats.valid <= 1'b1;
-          stats.last <= 1'b0;
-          beat <= '0;
-        end
+        STATS_LOAD: state <= STATS_SEND;
         STATS_SEND: begin
-          if (stats.ready) begin
-            if (beat == LAST_BEAT) begin
-              state <= STATS_GATHER;
-              stats.valid <= 1'b0;
-              stats.last <= 1'b0;
-            end else begin
-              beat <= beat_next;
-              stats.last <= (beat_next == LAST_BEAT);
-            end
+          if (stats.ready && beat == LAST_BEAT) begin
+            state <= STATS_GATHER;
           end
         end
         default: state <= STATS_GATHER;
@@ -155,11 +140,23 @@ module sqb_hdr_stats
     end
   end
 
+  // Step the beats in one branch for the load and the send. Branches on states that never meet
+  // leave an x in the equivalence reference for the case of neither.
   always_ff @(posedge clk) begin
-    if (state == STATS_LOAD) begin
-      stats.data <= record[0];
-    end else if (state == STATS_SEND && stats.ready && beat != LAST_BEAT) begin
-      stats.data <= record[beat_next];
+    if (!rst_n || cfg.start) begin
+      stats.valid <= 1'b0;
+      stats.last <= 1'b0;
+      beat <= '0;
+    end else if (state == STATS_LOAD || (state == STATS_SEND && stats.ready)) begin
+      stats.valid <= (state == STATS_LOAD) || (beat != LAST_BEAT);
+      stats.last <= (state == STATS_SEND) && (beat != LAST_BEAT) && (beat_next == LAST_BEAT);
+      beat <= (state == STATS_LOAD) ? '0 : ((beat == LAST_BEAT) ? beat : beat_next);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == STATS_LOAD || (state == STATS_SEND && stats.ready && beat != LAST_BEAT)) begin
+      stats.data <= (state == STATS_LOAD) ? record[0] : record[beat_next];
     end
   end
 endmodule

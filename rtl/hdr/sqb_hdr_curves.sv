@@ -149,7 +149,9 @@ module sqb_hdr_curves
     end
   end
 
-  // Read 0 past the last knot of a curve rather than an undefined value
+  // Read 0 past the last knot of a curve rather than an undefined value. Knots are matched one by
+  // one, because an index past the array end is an x in the equivalence reference even where a
+  // range check masks it.
   always_ff @(posedge clk) begin
     if (request_valid && !request_write) begin
       read_curve <= request_curve;
@@ -159,19 +161,21 @@ module sqb_hdr_curves
       read_sigma <= '0;
       read_inv_sigma <= '0;
       read_motion <= '0;
-      if (request_knot < KNOT_W'(MERGE_KNOTS)) begin
-        read_weight <= weight[request_bank][request_knot[MERGE_KNOT_W-1:0]];
-        read_ghost  <= ghost[request_bank][request_knot[MERGE_KNOT_W-1:0]];
-      end
-      if (request_knot < KNOT_W'(TONE_KNOTS)) begin
-        read_tone <= tone[request_bank][request_knot];
-      end
-      if (request_knot < KNOT_W'(SIGMA_KNOTS)) begin
-        read_sigma <= sigma[request_bank][request_knot[SIGMA_KNOT_W-1:0]];
-        read_inv_sigma <= inv_sigma[request_bank][request_knot[SIGMA_KNOT_W-1:0]];
-      end
-      if (request_knot < KNOT_W'(MOTION_KNOTS)) begin
-        read_motion <= motion[request_bank][request_knot[MOTION_KNOT_W-1:0]];
+      for (int unsigned knot = 0; knot < TONE_KNOTS; knot++) begin
+        if (request_knot == KNOT_W'(knot)) begin
+          read_tone <= tone[request_bank][knot];
+          if (knot < MERGE_KNOTS) begin
+            read_weight <= weight[request_bank][knot];
+            read_ghost  <= ghost[request_bank][knot];
+          end
+          if (knot < SIGMA_KNOTS) begin
+            read_sigma <= sigma[request_bank][knot];
+            read_inv_sigma <= inv_sigma[request_bank][knot];
+          end
+          if (knot < MOTION_KNOTS) begin
+            read_motion <= motion[request_bank][knot];
+          end
+        end
       end
     end
   end

@@ -385,8 +385,6 @@ module sqb_hdr_regs
     if (!rst_n) begin
       read_state <= READ_IDLE;
       ar_held <= 1'b0;
-      s_axil_rresp <= RESP_OKAY;
-      s_axil_rdata <= '0;
       read_access <= '{key: KEY_NONE, index: '0};
     end else begin
       if (s_axil_arvalid && s_axil_arready) begin
@@ -406,16 +404,12 @@ module sqb_hdr_regs
               read_state <= READ_CURVE;
             end
           end else begin
-            read_state   <= READ_RESPOND;
-            s_axil_rdata <= read_value;
-            s_axil_rresp <= (read_access.key == KEY_NONE) ? RESP_SLVERR : RESP_OKAY;
+            read_state <= READ_RESPOND;
           end
         end
         READ_CURVE: begin
           if (table_bus.rsp_valid) begin
-            read_state   <= READ_RESPOND;
-            s_axil_rdata <= table_bus.rsp_rdata;
-            s_axil_rresp <= RESP_OKAY;
+            read_state <= READ_RESPOND;
           end
         end
         READ_RESPOND: begin
@@ -426,6 +420,19 @@ module sqb_hdr_regs
         end
         default: read_state <= READ_IDLE;
       endcase
+    end
+  end
+
+  // Load the response in one branch for register and curve reads. Branches on states that never
+  // meet leave an x in the equivalence reference for the case of neither.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s_axil_rresp <= RESP_OKAY;
+      s_axil_rdata <= '0;
+    end else if ((read_state == READ_SELECT && read_access.key != KEY_CURVE) ||
+                 (read_state == READ_CURVE && table_bus.rsp_valid)) begin
+      s_axil_rdata <= (read_state == READ_CURVE) ? table_bus.rsp_rdata : read_value;
+      s_axil_rresp <= (read_access.key == KEY_NONE) ? RESP_SLVERR : RESP_OKAY;
     end
   end
 
@@ -471,13 +478,13 @@ module sqb_hdr_regs
       end
       KEY_FRAME_ID: read_value[15:0] = frame_id;
       KEY_BASE: begin
-        if (read_access.index < 3'(FRAME_STREAMS)) begin
-          read_value = frame_base[read_access.index];
+        for (int unsigned stream = 0; stream < FRAME_STREAMS; stream++) begin
+          read_value |= (read_access.index == 3'(stream)) ? frame_base[stream] : '0;
         end
       end
       KEY_STRIDE: begin
-        if (read_access.index < 3'(FRAME_STREAMS)) begin
-          read_value = frame_stride[read_access.index];
+        for (int unsigned stream = 0; stream < FRAME_STREAMS; stream++) begin
+          read_value |= (read_access.index == 3'(stream)) ? frame_stride[stream] : '0;
         end
       end
       KEY_STATS_BASE: read_value = frame_stats_base;

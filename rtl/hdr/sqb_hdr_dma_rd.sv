@@ -33,9 +33,8 @@ module sqb_hdr_dma_rd
   localparam int unsigned STREAM_W = $clog2(STREAMS);
   localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
   localparam int unsigned BEAT_ADDR_W = AXI_AW - BEAT_SHIFT;
-  localparam int unsigned PAGE_BEATS = PAGE_BYTES / BEAT_BYTES;
-  localparam int unsigned PAGE_W = $clog2(PAGE_BEATS);
   localparam int unsigned LEN_W = $clog2(MAX_BURST);
+  localparam int unsigned LANE_W = $clog2(BEAT_PIXELS);
   localparam int unsigned RESERVE_W = $clog2(STREAM_BEATS + 1);
   localparam int unsigned PROGRESS_W = $clog2(MAX_HEIGHT * ROW_BEATS + 1);
   localparam int unsigned TAG_COUNT_W = $clog2(MAX_OUTSTANDING + 1);
@@ -47,7 +46,7 @@ module sqb_hdr_dma_rd
 
   // Frame settings
   logic [STREAMS-1:0] frame_used;
-  logic [ROW_BEATS_W-1:0] row_beats;
+  logic [ROW_BEATS_W-1:0] frame_beats;
   logic stopped;
   logic error_seen;
   logic halt;
@@ -57,12 +56,9 @@ module sqb_hdr_dma_rd
   logic [STREAMS-1:0] sized;
   logic [STREAMS-1:0] settled;
   logic [STREAMS-1:0][BEAT_ADDR_W-1:0] addr;
-  logic [STREAMS-1:0][BEAT_ADDR_W-1:0] row_addr;
-  logic [STREAMS-1:0][BEAT_ADDR_W-1:0] stride;
-  logic [STREAMS-1:0][ROW_BEATS_W-1:0] left;
-  logic [STREAMS-1:0][DIM_W-1:0] rows_left;
   logic [STREAMS-1:0][BURST_W-1:0] size;
   logic [STREAMS-1:0] row_done;
+  logic [STREAMS-1:0] last;
   logic [STREAMS-1:0] room;
   logic [STREAMS-1:0][RESERVE_W-1:0] reserved;
   logic [STREAMS-1:0][PROGRESS_W-1:0] progress;
@@ -99,16 +95,12 @@ module sqb_hdr_dma_rd
   logic [STREAMS-1:0] freed;
   logic [STREAMS-1:0][RESERVE_W-1:0] held;
 
-  // Latch the frame at start
+  // Decode the frame's streams and row length
   assign frame_used = {
     cfg.frame.ref_enable, cfg.frame.exposures == 2'd3, cfg.frame.exposures >= 2'd2, 1'b1
   };
 
-  always_ff @(posedge clk) begin
-    if (rd.start) begin
-      row_beats <= ROW_BEATS_W'((cfg.frame.width + DIM_W'(BEAT_PIXELS - 1)) >> $clog2(BEAT_PIXELS));
-    end
-  end
+  assign frame_beats = ROW_BEATS_W'((cfg.frame.width + DIM_W'(BEAT_PIXELS - 1)) >> LANE_W);
 
   // Stop and error state of the frame
   always_ff @(posedge clk) begin
@@ -132,16 +124,25 @@ module sqb_hdr_dma_rd
 
   // Walk each stream's rows in bursts
   for (genvar s = 0; s < STREAMS; s++) begin : g_walk
-    logic [PAGE_W:0] page_left;
-    logic [BURST_W-1:0] cap;
-    logic [BEAT_ADDR_W-1:0] next_row;
     logic [RESERVE_W:0] demand;
 
-    // Size the next burst in the cycle after each step, from flops
-    assign page_left = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(addr[s][PAGE_W-1:0]);
-    assign cap = (page_left < (PAGE_W + 1)'(MAX_BURST)) ? BURST_W'(page_left) : BURST_W'(MAX_BURST);
-    assign row_done[s] = (ROW_BEATS_W'(size[s]) == left[s]);
-    assign next_row = row_addr[s] + stride[s];
+    sqb_hdr_dma_walk u_walk (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .load       (rd.start),
+        .load_walk  (frame_used[s]),
+        .load_base  (cfg.frame.base[s][AXI_AW-1:BEAT_SHIFT]),
+        .load_stride(cfg.frame.stride[s][AXI_AW-1:BEAT_SHIFT]),
+        .load_beats (frame_beats),
+        .load_rows  (cfg.frame.height),
+        .step       (grant[s]),
+        .walking    (walking[s]),
+        .ready      (sized[s]),
+        .addr       (addr[s]),
+        .size       (size[s]),
+        .row_done   (row_done[s]),
+        .last       (last[s])
+    );
 
     // Request only when the buffer has room for every beat of the burst. The check is
     // registered, so a stream waits one cycle after sizing a burst, and a freed beat shows a
@@ -154,49 +155,10 @@ module sqb_hdr_dma_rd
     end
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        walking[s] <= 1'b0;
-        sized[s]   <= 1'b0;
+      if (!rst_n || rd.start || grant[s]) begin
         settled[s] <= 1'b0;
-      end else if (rd.start) begin
-        walking[s] <= frame_used[s];
-        sized[s]   <= 1'b0;
-        settled[s] <= 1'b0;
-      end else if (grant[s]) begin
-        sized[s]   <= 1'b0;
-        settled[s] <= 1'b0;
-        if (row_done[s] && (rows_left[s] == DIM_W'(1))) begin
-          walking[s] <= 1'b0;
-        end
       end else begin
-        sized[s]   <= walking[s];
         settled[s] <= sized[s];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (rd.start) begin
-        addr[s] <= cfg.frame.base[s][AXI_AW-1:BEAT_SHIFT];
-        row_addr[s] <= cfg.frame.base[s][AXI_AW-1:BEAT_SHIFT];
-        stride[s] <= cfg.frame.stride[s][AXI_AW-1:BEAT_SHIFT];
-        left[s] <= ROW_BEATS_W'((cfg.frame.width + DIM_W'(BEAT_PIXELS - 1)) >> $clog2(BEAT_PIXELS));
-        rows_left[s] <= cfg.frame.height;
-      end else if (grant[s]) begin
-        if (row_done[s]) begin
-          addr[s] <= next_row;
-          row_addr[s] <= next_row;
-          left[s] <= row_beats;
-          rows_left[s] <= rows_left[s] - 1'b1;
-        end else begin
-          addr[s] <= addr[s] + BEAT_ADDR_W'(size[s]);
-          left[s] <= left[s] - ROW_BEATS_W'(size[s]);
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!sized[s]) begin
-        size[s] <= (left[s] < ROW_BEATS_W'(cap)) ? BURST_W'(left[s]) : cap;
       end
     end
 
@@ -417,9 +379,10 @@ module sqb_hdr_dma_rd
       .held      (held[STREAM_W'(STREAM_REF)])
   );
 
-  // Bursts end on the tag's beat count, and the buffer levels feed only the bound checker
+  // Bursts end on the tag's beat count, the buffer levels feed only the bound checker, and the
+  // walk's row flags only the cover points
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_inputs = ^{m_axi_rlast, held};
+  assign unused_inputs = ^{m_axi_rlast, held, row_done, last};
 endmodule

@@ -34,8 +34,6 @@ module sqb_hdr_dma_wr
 );
   localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
   localparam int unsigned BEAT_ADDR_W = AXI_AW - BEAT_SHIFT;
-  localparam int unsigned PAGE_BEATS = PAGE_BYTES / BEAT_BYTES;
-  localparam int unsigned PAGE_W = $clog2(PAGE_BEATS);
   localparam int unsigned LEN_W = $clog2(MAX_BURST);
   localparam int unsigned LANE_W = $clog2(BEAT_PIXELS);
   localparam int unsigned LANE_BYTES = RAW_W / 8;
@@ -58,7 +56,6 @@ module sqb_hdr_dma_wr
   // Frame settings and state
   logic [X_W-1:0] width_last;
   logic [Y_W-1:0] height_last;
-  logic [ROW_BEATS_W-1:0] row_beats;
   logic [BEAT_ADDR_W-1:0] stats_addr;
   logic active;
   logic stopped;
@@ -94,15 +91,15 @@ module sqb_hdr_dma_wr
   logic walking;
   logic settled;
   logic stats_phase;
+  logic walk_load;
+  logic record_load;
+  logic [BEAT_ADDR_W-1:0] walk_base;
+  logic [ROW_BEATS_W-1:0] walk_beats;
+  logic [DIM_W-1:0] walk_rows;
   logic [BEAT_ADDR_W-1:0] addr;
-  logic [BEAT_ADDR_W-1:0] row_addr;
-  logic [BEAT_ADDR_W-1:0] stride;
-  logic [ROW_BEATS_W-1:0] left;
-  logic [DIM_W-1:0] rows_left;
   logic [BURST_W-1:0] size;
-  logic [PAGE_W:0] page_left;
-  logic [BURST_W-1:0] cap;
   logic row_done;
+  logic last;
   logic grant;
 
   // Channels
@@ -130,7 +127,6 @@ module sqb_hdr_dma_wr
     if (wr.start) begin
       width_last  <= X_W'(cfg.frame.width - 1'b1);
       height_last <= Y_W'(cfg.frame.height - 1'b1);
-      row_beats   <= ROW_BEATS_W'((cfg.frame.width + DIM_W'(BEAT_PIXELS - 1)) >> LANE_W);
       stats_addr  <= cfg.frame.stats_base[AXI_AW-1:BEAT_SHIFT];
     end
   end
@@ -272,60 +268,40 @@ module sqb_hdr_dma_wr
   end
 
   // Walk the output rows, then the record as one row of two bursts
-  assign page_left = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(addr[PAGE_W-1:0]);
-  assign cap = (page_left < (PAGE_W + 1)'(MAX_BURST)) ? BURST_W'(page_left) : BURST_W'(MAX_BURST);
-  assign row_done = (ROW_BEATS_W'(size) == left);
+  assign record_load = grant && last && !stats_phase;
+  assign walk_load = wr.start || record_load;
+  assign walk_base = wr.start ? cfg.frame.base[STREAM_OUT][AXI_AW-1:BEAT_SHIFT] : stats_addr;
+  assign walk_beats = wr.start ?
+      ROW_BEATS_W'((cfg.frame.width + DIM_W'(BEAT_PIXELS - 1)) >> LANE_W) :
+      ROW_BEATS_W'(STATS_BEATS);
+  assign walk_rows = wr.start ? cfg.frame.height : DIM_W'(1);
+
+  sqb_hdr_dma_walk u_walk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .load       (walk_load),
+      .load_walk  (1'b1),
+      .load_base  (walk_base),
+      .load_stride(cfg.frame.stride[STREAM_OUT][AXI_AW-1:BEAT_SHIFT]),
+      .load_beats (walk_beats),
+      .load_rows  (walk_rows),
+      .step       (grant),
+      .walking    (walking),
+      .ready      (settled),
+      .addr       (addr),
+      .size       (size),
+      .row_done   (row_done),
+      .last       (last)
+  );
+
   assign grant = walking && settled && !halt && !aw_valid && wtag_ready &&
       ((out_pending + stats_pending) < PENDING_W'(MAX_OUTSTANDING)) && (loose >= HELD_W'(size));
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walking <= 1'b0;
-      settled <= 1'b0;
+    if (!rst_n || wr.start) begin
       stats_phase <= 1'b0;
-    end else if (wr.start) begin
-      walking <= 1'b1;
-      settled <= 1'b0;
-      stats_phase <= 1'b0;
-    end else if (grant) begin
-      settled <= 1'b0;
-      if (row_done && (rows_left == DIM_W'(1))) begin
-        walking <= !stats_phase;
-        stats_phase <= 1'b1;
-      end
-    end else begin
-      settled <= walking;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wr.start) begin
-      addr <= cfg.frame.base[STREAM_OUT][AXI_AW-1:BEAT_SHIFT];
-      row_addr <= cfg.frame.base[STREAM_OUT][AXI_AW-1:BEAT_SHIFT];
-      stride <= cfg.frame.stride[STREAM_OUT][AXI_AW-1:BEAT_SHIFT];
-      left <= ROW_BEATS_W'((cfg.frame.width + DIM_W'(BEAT_PIXELS - 1)) >> LANE_W);
-      rows_left <= cfg.frame.height;
-    end else if (grant) begin
-      if (row_done && (rows_left == DIM_W'(1))) begin
-        addr <= stats_addr;
-        row_addr <= stats_addr;
-        left <= ROW_BEATS_W'(STATS_BEATS);
-        rows_left <= DIM_W'(1);
-      end else if (row_done) begin
-        addr <= row_addr + stride;
-        row_addr <= row_addr + stride;
-        left <= row_beats;
-        rows_left <= rows_left - 1'b1;
-      end else begin
-        addr <= addr + BEAT_ADDR_W'(size);
-        left <= left - ROW_BEATS_W'(size);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!settled) begin
-      size <= (left < ROW_BEATS_W'(cap)) ? BURST_W'(left) : cap;
+    end else if (record_load) begin
+      stats_phase <= 1'b1;
     end
   end
 
@@ -446,9 +422,9 @@ module sqb_hdr_dma_wr
   assign wr.idle = !aw_valid && (out_pending == '0) && (stats_pending == '0) && (held == '0);
 
   // The credits keep the buffer from filling, and the write tags mirror the pending counts; the
-  // checker asserts both
+  // checker asserts both. The walk's row flag feeds only the cover points.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_state;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_state = ^{buffer_ready, stored, wtag_count};
+  assign unused_state = ^{buffer_ready, stored, wtag_count, row_done};
 endmodule

@@ -17,7 +17,7 @@ frame: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -DSQB_HDR_MAX_WIDTH=16 --top sqb_hdr_dma_wr_formal sqb_hdr_pkg.sv sqb_fifo.sv sqb_ram_2p_free.sv sqb_ram_fifo.sv sqb_hdr_cfg_if.sv sqb_hdr_wr_if.sv sqb_hdr_out_if.sv sqb_hdr_stats_if.sv sqb_hdr_dma_wr.sv sqb_hdr_dma_wr_prop.sv sqb_hdr_dma_wr_formal.sv
+read_slang -DSQB_HDR_MAX_WIDTH=16 --top sqb_hdr_dma_wr_formal sqb_hdr_pkg.sv sqb_fifo.sv sqb_ram_2p_free.sv sqb_ram_fifo.sv sqb_hdr_cfg_if.sv sqb_hdr_wr_if.sv sqb_hdr_out_if.sv sqb_hdr_stats_if.sv sqb_hdr_dma_walk.sv sqb_hdr_dma_wr.sv sqb_hdr_dma_wr_prop.sv sqb_hdr_dma_wr_formal.sv
 prep -top sqb_hdr_dma_wr_formal
 setundef -undriven -anyseq
 bursts: chformal -assert -remove c:*p_frame_*
@@ -32,6 +32,7 @@ sqb_ram_2p_free.sv
 ../../../../rtl/hdr/sqb_hdr_wr_if.sv
 ../../../../rtl/hdr/sqb_hdr_out_if.sv
 ../../../../rtl/hdr/sqb_hdr_stats_if.sv
+../../../../rtl/hdr/sqb_hdr_dma_walk.sv
 ../../../../rtl/hdr/sqb_hdr_dma_wr.sv
 sqb_hdr_dma_wr_prop.sv
 sqb_hdr_dma_wr_formal.sv

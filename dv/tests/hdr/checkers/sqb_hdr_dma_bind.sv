@@ -60,3 +60,25 @@ bind sqb_hdr_dma_wr sqb_hdr_dma_wr_chk u_dma_wr_chk (
     .buffer_push  (push_valid),
     .buffer_ready (buffer_ready)
 );
+
+bind sqb_hdr_dma_walk sqb_hdr_dma_walk_chk u_dma_walk_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .load      (load),
+    .load_walk (load_walk),
+    .load_base (load_base),
+    .load_beats(load_beats),
+    .load_rows (load_rows),
+    .step      (step),
+    .walking   (walking),
+    .ready     (ready),
+    .addr      (addr),
+    .row_addr  (row_addr),
+    .stride    (stride),
+    .row_beats (row_beats),
+    .left      (left),
+    .rows_left (rows_left),
+    .size      (size),
+    .row_done  (row_done),
+    .last      (last)
+);

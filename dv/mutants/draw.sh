@@ -31,7 +31,7 @@ unit_files() {
   fi
   case $1 in
     host) echo "rtl/hdr/sqb_hdr_regs.sv rtl/hdr/sqb_hdr_curves.sv" ;;
-    dma) echo "rtl/hdr/sqb_hdr_stream.sv rtl/hdr/sqb_hdr_dma_rd.sv rtl/hdr/sqb_hdr_dma_wr.sv" ;;
+    dma) echo "rtl/hdr/sqb_hdr_stream.sv rtl/hdr/sqb_hdr_dma_walk.sv rtl/hdr/sqb_hdr_dma_rd.sv rtl/hdr/sqb_hdr_dma_wr.sv" ;;
     merge) echo "rtl/hdr/sqb_hdr_merge.sv rtl/hdr/sqb_hdr_merge_stage.sv rtl/hdr/sqb_hdr_interp.sv" ;;
     *) echo "rtl/hdr/sqb_hdr_$1.sv" ;;
   esac

@@ -292,15 +292,34 @@ carries the strobes of its live pixels only. After the frame's last output
 beat the buffer takes the record from the statistics unit, one beat per
 handshake.
 
+Row walk
+~~~~~~~~
+
+Both DMA sides split their rows into bursts with one module,
+``sqb_hdr_dma_walk``. The read side has one instance for each stream and the
+write side has one. A load sets the base, the stride, the beats of a row and
+the row count. The walk then keeps the address of the next burst, the address
+of the current row, the beats left in the row and the rows left. Each burst
+holds at most 16 beats and ends at the row end or at a 4 KiB boundary,
+whichever comes first.
+
+The size of the next burst is registered in the cycle after a load or a step,
+from the walk's own flops, and ``ready`` is high from the following cycle
+until the next step. A step (the side's grant) moves the address past the
+burst, or to the next row (row address plus stride) after the row's last
+burst. The step on the last burst of the last row ends the walk, unless a
+load in the same cycle starts a new one. ``sqb_hdr_dma_walk_chk`` asserts the
+burst limits, that a burst is cut short only by the row or the page end, that
+the beats of each row add up to the row and that rows lie one stride apart.
+
 Read bursts
 ~~~~~~~~~~~
 
-Each stream walks its rows from its base, adding the stride once per row, and
-splits each row of ``ceil(W / 8)`` beats into bursts of at most 16 beats that
-end at a 4 KiB boundary and at the row end. The size of a stream's next burst
-is computed in the cycle after each burst and its room check in the cycle
-after that, both from registers, so one stream requests at most every third
-cycle.
+Each stream walks its rows from its base in its own row walk, loaded at
+``rd.start`` with ``ceil(W / 8)`` beats a row and H rows. A stream whose
+exposure or reference the frame does not use is loaded idle. The room check
+of a stream's next burst is registered in the cycle after the walk's size is
+ready, so one stream requests at most every third cycle.
 
 A stream may request a burst only when its buffer can hold every beat of it.
 The read side keeps a count for each stream of the beats requested and not
@@ -340,10 +359,11 @@ together, 120 cycles of read latency and 30 % R stalls:
 Write bursts
 ~~~~~~~~~~~~
 
-The write side walks the output rows like a read stream (16 beats, 4 KiB, row
-end) and then the record as one row of 17 beats at ``STATS_BASE``, which
-splits into bursts of 16 and 1 beats. A burst is issued only when all of its
-beats are in the OUT buffer. A beat counts towards a burst two cycles after it
+The write side walks the output rows in its row walk, loaded at ``wr.start``,
+and the step on the last output burst loads the record as one row of 17 beats
+at ``STATS_BASE``, which splits into bursts of 16 and 1 beats. A burst can be
+issued from the cycle in which the walk's size is ready, and only when all of
+its beats are in the OUT buffer. A beat counts towards a burst two cycles after it
 is written, so a burst sends it four cycles after the write at the earliest,
 at least a cycle after the buffer can show it, and ``m_axi_wvalid`` never drops
 inside a burst. W beats follow the order of the addresses through a FIFO of

@@ -8,7 +8,7 @@ from sqbtb.regs import Resp
 from hdrmodel import natural_scene, run_frame
 from hdrtb import Interrupt, Stream, inject, make_value, predict
 from hdrtb.frames import read_output
-from hdrtb.monitor import b_hold, w_hold
+from hdrtb.monitor import ErrorMeeting, b_hold, w_hold
 from hdrtb.regs import REGISTERS
 from hdrtb.steps import (land_at_completion, load_curves, never_ran, new_job, open_bench, push_accepted, record_untouched, verify,
                          wait_idle, wait_interrupt)
@@ -187,6 +187,72 @@ async def test_stats_decerr_resume(dut):
 @cocotb.test()
 async def test_stats_slverr_abort(dut):
     await error_then(dut, 12, Stream.STATS, Resp.SLVERR, "abort")
+
+
+async def errors_meet(dut, seed, stream, read_resp, write_resp):
+    """An R error and a B error taken in one cycle: the read stream is captured, then RESUME"""
+    bench, monitor, rng, allocator = await open_bench(dut, seed, interrupts=Interrupt.FRAME_ERROR,
+                                                      watchdog=600_000)
+    frame_id = 0x4300 + 0x10 * seed
+    scene = natural_scene(16, 48, rng)
+    failing = new_job(bench, rng, allocator, 48, 16, exposures=3, ref_enable=True, cfa=seed % 4, frame_id=frame_id,
+                      radiance=scene)
+    queued = new_job(bench, rng, allocator, 32, 8, exposures=2, cfa=seed % 4, frame_id=frame_id + 1,
+                     ref_enable=True, radiance=scene[:8, :32], ref_buffer=failing.place.streams["OUT"])
+    await load_curves(bench, [failing])
+    await bench.program_globals(failing.globals_)
+
+    # The read error lies rows ahead of the write error, so the rows before it keep the output going
+    # while the error beat waits
+    name = Stream(stream).name
+    read_rule = inject(bench, failing, name, read_resp, first_row=12, rows=1, count=1)
+    write_rule = inject(bench, failing, "OUT", write_resp, first_row=3, rows=1, count=1)
+    meeting = ErrorMeeting(bench, monitor)
+    bench.log.info("%s on %s row 12 meets %s on OUT row 3", Resp(read_resp).name, name, Resp(write_resp).name)
+    await push_accepted(bench, failing)
+    await push_accepted(bench, queued)
+    await wait_interrupt(bench, Interrupt.FRAME_ERROR)
+    assert read_rule.hits == 1 and write_rule.hits == 1, f"error bursts: {read_rule.hits} read, {write_rule.hits} write"
+    assert meeting.released is not None, "the two errors never waited together"
+
+    # Both errors were taken in one cycle, and nothing failed before them
+    write_errors = [cycle for cycle, resp in zip(monitor.b, monitor.b_resp) if resp]
+    both = sorted(set(monitor.r_errors) & set(write_errors))
+    assert both, f"no cycle with both errors (R at {monitor.r_errors[:3]}, B at {write_errors[:3]})"
+    assert monitor.first_error() == both[0], f"an error came before the meeting at cycle {both[0]}"
+    bench.log.info("R %s and B %s taken in cycle %d", Resp(read_resp).name, Resp(write_resp).name, both[0])
+
+    # The lower stream number is captured, with its response
+    await check_halted(bench, monitor, failing, stream, read_resp, queued_level=1)
+    assert str(dut.irq.value) == "1", "irq low while FRAME_ERROR is set and enabled"
+    problems = never_ran(bench, monitor, queued)
+    assert not problems, problems
+    bench.dram.clear_errors()
+    await bench.write("INT_STATUS", 0xF)
+    assert str(dut.irq.value) == "0", "irq still high after INT_STATUS was cleared"
+
+    bench.log.info("RESUME runs the queued frame on the failed frame's output as it is in memory")
+    queued.ref = read_output(bench, failing)
+    predict(queued)
+    await bench.write("CTRL", RESUME)
+    done = await bench.wait_frames(1)
+    assert done["FRAME_ID"] == queued.frame.frame_id
+    state = await bench.fields("STATUS")
+    assert state["HALTED"] == 0 and state["QUEUE_LEVEL"] == 0, f"after RESUME: {state}"
+    errors = await bench.fields("ERR_STATUS")
+    expected = {"STREAM": int(stream), "RESP": int(read_resp), "VALID": 1, "FRAME_ID": frame_id}
+    assert errors == expected, f"ERR_STATUS {errors} after RESUME, expected {expected}"
+    verify(bench, [queued])
+
+
+@cocotb.test()
+async def test_read_slverr_meets_write_decerr(dut):
+    await errors_meet(dut, 19, Stream.E0, Resp.SLVERR, Resp.DECERR)
+
+
+@cocotb.test()
+async def test_read_decerr_meets_write_slverr(dut):
+    await errors_meet(dut, 20, Stream.REF, Resp.DECERR, Resp.SLVERR)
 
 
 @cocotb.test()

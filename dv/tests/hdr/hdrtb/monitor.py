@@ -5,7 +5,7 @@ import random
 from dataclasses import dataclass
 
 import cocotb
-from cocotb.triggers import Event, RisingEdge
+from cocotb.triggers import Event, FallingEdge, RisingEdge
 from sqbtb.dram import random_pauses
 
 
@@ -218,3 +218,54 @@ def w_hold(bench, probability=0.2):
 
 def b_hold(bench, probability=0.3):
     return ChannelHold(bench.dram.write_if.b_channel, probability, bench.seed * 37 + 5)
+
+
+class ErrorMeeting:
+    """Holds the first error beat on R and the first error response on B until both are queued,
+    then lets them out together, so the block takes both in one cycle"""
+
+    def __init__(self, bench, monitor):
+        self.bench = bench
+        self.monitor = monitor
+        self.r_channel = bench.dram.read_if.r_channel
+        self.b_channel = bench.dram.write_if.b_channel
+        self.released = None
+        self.released_event = Event()
+        for channel in (self.r_channel, self.b_channel):
+            channel.clear_pause_generator()
+            channel.pause = False
+        cocotb.start_soon(self._run())
+
+    def _read_resp(self, index):
+        """Response of the index-th R beat, or None before its burst is accepted"""
+        for burst in self.bench.dram.reads:
+            if index < burst.beats:
+                return burst.resp
+            index -= burst.beats
+        return None
+
+    def _write_resp(self, index):
+        writes = self.bench.dram.writes
+        return writes[index].resp if index < len(writes) else None
+
+    async def _run(self):
+        dut = self.bench.dut
+        while True:
+            await FallingEdge(dut.clk)
+
+            # The beat or response on the bus now is taken at the next edge, because the block holds
+            # rready and bready high, so hold the channel if the one after it is an error
+            next_read = self.monitor.r_beats + high(dut.m_axi_rvalid)
+            next_write = len(self.monitor.b) + high(dut.m_axi_bvalid)
+            read_bad = self._read_resp(next_read) not in (None, 0)
+            write_bad = self._write_resp(next_write) not in (None, 0)
+            self.r_channel.pause = read_bad
+            self.b_channel.pause = write_bad
+
+            # Release both in one cycle once both errors wait at the head of their queues
+            if read_bad and write_bad and not self.r_channel.empty() and not self.b_channel.empty():
+                self.r_channel.pause = False
+                self.b_channel.pause = False
+                self.released = self.monitor.cycle
+                self.released_event.set()
+                return

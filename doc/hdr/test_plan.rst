@@ -359,6 +359,12 @@ raised, from the first error that frame control captured.
    * - The captured response is DECERR
      - ``test_plan.test_error_on_each_stream``
      - ``c_error_decerr``
+   * - A read error and a write error arrive in one cycle as the frame's
+       first, and the read stream is captured (SLVERR on R with DECERR on B,
+       and DECERR on R with SLVERR on B)
+     - ``test_errors.test_read_slverr_meets_write_decerr``,
+       ``test_errors.test_read_decerr_meets_write_slverr``
+     - ``c_error_read_meets_write``
    * - Read beats after a stop or an error are dropped
      - ``unit/dma/test_dma.read_errors``
      - ``c_read_drop``

@@ -18,6 +18,8 @@ module sqb_hdr_ctrl_cov
     input logic complete,
     input logic error_in,
     input logic error_valid,
+    input logic read_error,
+    input logic write_error,
     input logic abort_pending,
 
     // Frame ends
@@ -110,6 +112,11 @@ module sqb_hdr_ctrl_cov
   cover property (@(posedge clk) disable iff (!rst_n) error && error_resp == RESP_SLVERR);
   c_error_decerr :
   cover property (@(posedge clk) disable iff (!rst_n) error && error_resp == RESP_DECERR);
+
+  // A read error and a write error as the frame's first, in one cycle
+  c_error_read_meets_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      busy && !error_valid && read_error && write_error);
 
   // Abort in each state
   c_abort_idle :

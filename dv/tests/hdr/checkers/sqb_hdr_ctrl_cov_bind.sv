@@ -14,6 +14,8 @@ bind sqb_hdr_ctrl sqb_hdr_ctrl_cov u_ctrl_cov (
     .complete     (complete),
     .error_in     (error_in),
     .error_valid  (error_valid),
+    .read_error   (rd.error),
+    .write_error  (wr.error),
     .abort_pending(abort_pending),
     .done         (ctl.done),
     .error        (ctl.error),

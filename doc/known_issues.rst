@@ -82,11 +82,8 @@ hang.
        read DMA is not part of it.
      - The read DMA begins a frame's row walks only at that pulse, which the
        unit test and the checkers cover in simulation.
-   * - No HDR test wraps ``DONE_STATUS.COUNT`` past 65,535 or makes errors on
-       two streams in the same cycle.
-     - A wrap needs 65,536 frames, and two errors in one cycle need a memory
-       model that answers on both sides at once. Both are written in the
-       specification only.
+   * - No HDR test wraps ``DONE_STATUS.COUNT`` past 65,535.
+     - A wrap needs 65,536 frames. It is written in the specification only.
    * - The eqy proofs of HDR mutants h20 and h25 take 8 to 12 minutes each
        in ``make mutants``.
      - The flow pairs the denoise unit's registers by name and proves each of

@@ -63,14 +63,15 @@ hang.
      - The ring indices wrap, so the hardware cannot tell a full ring from
        an empty one by the indices alone. The specification gives firmware
        the rule of at most ``JOB_SIZE - 1`` jobs posted.
-   * - The HDR block has no layout, no proof of a routed netlist and no
-       gate-level run yet. ``make pnr``, ``make equiv`` and ``make gate``
-       take the BNN block's units only.
-     - These are release steps, and the HDR block is not released. Its
-       default build is synthesized and timed (``make synth BLOCK=hdr``).
+   * - The HDR gate-level run takes one test case, two 16x8 frames on one
+       seed, with zero-delay cell models.
+     - Sign-off asks for one top-level test on the netlist, and the
+       smallest frames keep the run near three minutes. Every frame test runs
+       on the RTL in ``make test``.
    * - In the HDR block, before layout, flops on paths from input ports miss
-       hold by up to 15.7 ps in ``make synth BLOCK=hdr`` (-2,574 ps in total).
-     - Synthesis does not repair hold, and the block has not been laid out.
+       hold by up to 15.7 ps in ``make synth BLOCK=hdr`` (-2,581 ps in total).
+     - Synthesis does not repair hold. Every HDR layout repairs it and meets
+       hold at both corners (``make pnr``).
    * - HDR frames narrower than 128 pixels are read below one pixel a cycle
        (about 0.95 at 64 pixels and 0.53 at 32, in the DMA unit test
        ``read_throughput``).

@@ -49,3 +49,14 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_denoise.sv" -match "*p13_ble
 
 // Every HDR transfer uses one ID and responses return in order, so response IDs are not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hdr/sqb_hdr_top.sv" -match "*m_axi_?id*"
+
+// The encoder package holds the constants of both builds and every unit; each unit uses a subset
+lint_off -rule UNUSEDPARAM -file "*rtl/enc/sqb_enc_pkg.sv"
+
+// Encoder interfaces carry every signal of a boundary; a unit reads only the ones it needs, and a
+// unit linted alone leaves its interface inputs undriven
+lint_off -rule UNUSEDSIGNAL -file "*rtl/enc/sqb_enc_*_if.sv"
+lint_off -rule UNDRIVEN -file "*rtl/enc/sqb_enc_*_if.sv"
+
+// The abort request keeps the name of its register field; no C++ code refers to it
+lint_off -rule SYMRSVDWORD -file "*rtl/enc/sqb_enc_ctl_if.sv" -match "*abort*"

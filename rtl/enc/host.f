@@ -1,0 +1,2 @@
+rtl/enc/sqb_enc_regs.sv
+rtl/enc/sqb_enc_ctrl.sv

@@ -3,8 +3,10 @@
 interface sqb_enc_out_if;
   import sqb_enc_pkg::*;
 
-  // Beats in the buffer, so that a burst starts only with all its beats present
+  // Beats in the buffer, so that a burst starts only with all its beats present, and the frame's
+  // last beat among them
   logic [$clog2(STREAM_BEATS+1)-1:0] level;
+  logic final_beat;
 
   logic beat_valid;
   logic beat_ready;
@@ -18,6 +20,7 @@ interface sqb_enc_out_if;
 
   modport stream(
       output level,
+      output final_beat,
       output beat_valid,
       input beat_ready,
       output beat_data,
@@ -28,6 +31,7 @@ interface sqb_enc_out_if;
   );
   modport dma(
       input level,
+      input final_beat,
       input beat_valid,
       output beat_ready,
       input beat_data,

@@ -16,13 +16,7 @@ interface sqb_enc_coef_if;
   logic taken;
   logic taken_last;
 
-  modport decide(
-      output wr_valid,
-      output wr_row,
-      output wr_data,
-      output commit,
-      input space
-  );
+  modport decide(output wr_valid, output wr_row, output wr_data, output commit, input space);
   modport coder(
       input wr_valid,
       input wr_row,
@@ -32,10 +26,5 @@ interface sqb_enc_coef_if;
       output taken,
       output taken_last
   );
-  modport ctrl(
-      input commit,
-      input space,
-      input taken,
-      input taken_last
-  );
+  modport ctrl(input commit, input space, input taken, input taken_last);
 endinterface

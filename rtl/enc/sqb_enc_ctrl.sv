@@ -198,10 +198,10 @@ module sqb_enc_ctrl
     error_overflow = 1'b0;
     if (err_rd.error) begin
       error_stream = err_rd.stream;
-      error_resp = err_rd.resp;
+      error_resp   = err_rd.resp;
     end else if (err_wr.error) begin
       error_stream = err_wr.stream;
-      error_resp = err_wr.resp;
+      error_resp   = err_wr.resp;
     end else begin
       error_overflow = 1'b1;
     end

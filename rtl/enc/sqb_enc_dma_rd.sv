@@ -78,34 +78,34 @@ module sqb_enc_dma_rd
   end
 
   always_comb begin
-    issue_dest = 2'(DEST_SIDE);
-    issue_addr = rd_side.req_addr;
+    issue_dest  = 2'(DEST_SIDE);
+    issue_addr  = rd_side.req_addr;
     issue_beats = rd_side.req_beats;
     if (grant[DEST_WIN]) begin
-      issue_dest = 2'(DEST_WIN);
-      issue_addr = rd_win.req_addr;
+      issue_dest  = 2'(DEST_WIN);
+      issue_addr  = rd_win.req_addr;
       issue_beats = rd_win.req_beats;
     end else if (grant[DEST_SRC]) begin
-      issue_dest = 2'(DEST_SRC);
-      issue_addr = rd_src.req_addr;
+      issue_dest  = 2'(DEST_SRC);
+      issue_addr  = rd_src.req_addr;
       issue_beats = rd_src.req_beats;
     end
   end
 
-  assign rd_win.req_ready = issue && grant[DEST_WIN];
-  assign rd_src.req_ready = issue && grant[DEST_SRC];
+  assign rd_win.req_ready  = issue && grant[DEST_WIN];
+  assign rd_src.req_ready  = issue && grant[DEST_SRC];
   assign rd_side.req_ready = issue && grant[DEST_SIDE];
 
   // Address channel
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       m_axi_arvalid <= 1'b0;
-      m_axi_araddr <= '0;
-      m_axi_arlen <= '0;
+      m_axi_araddr  <= '0;
+      m_axi_arlen   <= '0;
     end else if (issue) begin
       m_axi_arvalid <= 1'b1;
-      m_axi_araddr <= issue_addr;
-      m_axi_arlen <= 8'(issue_beats - BURST_W'(1));
+      m_axi_araddr  <= issue_addr;
+      m_axi_arlen   <= 8'(issue_beats - BURST_W'(1));
     end else if (m_axi_arready) begin
       m_axi_arvalid <= 1'b0;
     end
@@ -146,16 +146,16 @@ module sqb_enc_dma_rd
 
   // Route beats to their destination, none after an error or a teardown
   always_comb begin
-    rd_win.rsp_valid = beat && !blocked && (tag_dest == 2'(DEST_WIN));
-    rd_src.rsp_valid = beat && !blocked && (tag_dest == 2'(DEST_SRC));
+    rd_win.rsp_valid  = beat && !blocked && (tag_dest == 2'(DEST_WIN));
+    rd_src.rsp_valid  = beat && !blocked && (tag_dest == 2'(DEST_SRC));
     rd_side.rsp_valid = beat && !blocked && (tag_dest == 2'(DEST_SIDE));
   end
 
-  assign rd_win.rsp_data = m_axi_rdata;
-  assign rd_src.rsp_data = m_axi_rdata;
+  assign rd_win.rsp_data  = m_axi_rdata;
+  assign rd_src.rsp_data  = m_axi_rdata;
   assign rd_side.rsp_data = m_axi_rdata;
-  assign rd_win.rsp_last = m_axi_rlast;
-  assign rd_src.rsp_last = m_axi_rlast;
+  assign rd_win.rsp_last  = m_axi_rlast;
+  assign rd_src.rsp_last  = m_axi_rlast;
   assign rd_side.rsp_last = m_axi_rlast;
 
   // Report the first error response of the frame
@@ -169,9 +169,9 @@ module sqb_enc_dma_rd
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err.error <= 1'b0;
+      err.error  <= 1'b0;
       err.stream <= STREAM_SIDE;
-      err.resp <= RESP_OKAY;
+      err.resp   <= RESP_OKAY;
     end else begin
       err.error <= beat_error && !error_seen && !blocked;
       if (beat_error && !error_seen && !blocked) begin

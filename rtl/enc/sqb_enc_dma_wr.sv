@@ -123,7 +123,7 @@ module sqb_enc_dma_wr
   assign flush_n = rst_n && !frame.start;
 
   assign mb_cols = (MB_COL_W + 1)'(frame.cfg.width >> 4);
-  assign groups = (GROUP_W + 1)'((mb_cols + (MB_COL_W + 1)'(3)) >> 2);
+  assign groups  = (GROUP_W + 1)'((mb_cols + (MB_COL_W + 1)'(3)) >> 2);
 
   // Issue nothing new after a write error or a teardown until the next frame
   always_ff @(posedge clk) begin
@@ -245,7 +245,7 @@ module sqb_enc_dma_wr
 
   always_ff @(posedge clk) begin
     if (!flush_n) begin
-      out_addr <= frame.cfg.out_base;
+      out_addr   <= frame.cfg.out_base;
       prefer_out <= 1'b0;
     end else begin
       if (issue_out) begin
@@ -260,16 +260,16 @@ module sqb_enc_dma_wr
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       m_axi_awvalid <= 1'b0;
-      m_axi_awaddr <= '0;
-      m_axi_awlen <= '0;
+      m_axi_awaddr  <= '0;
+      m_axi_awlen   <= '0;
     end else if (issue_rec) begin
       m_axi_awvalid <= 1'b1;
-      m_axi_awaddr <= (drain_row < 5'(LUMA_ROWS)) ? luma_addr : chroma_addr;
-      m_axi_awlen <= 8'(drain_beats - 3'd1);
+      m_axi_awaddr  <= (drain_row < 5'(LUMA_ROWS)) ? luma_addr : chroma_addr;
+      m_axi_awlen   <= 8'(drain_beats - 3'd1);
     end else if (issue_out) begin
       m_axi_awvalid <= 1'b1;
-      m_axi_awaddr <= out_addr;
-      m_axi_awlen <= 8'(out_beats - BURST_W'(1));
+      m_axi_awaddr  <= out_addr;
+      m_axi_awlen   <= 8'(out_beats - BURST_W'(1));
     end else if (m_axi_awready) begin
       m_axi_awvalid <= 1'b0;
     end
@@ -280,16 +280,19 @@ module sqb_enc_dma_wr
       .WIDTH($bits(burst_t)),
       .DEPTH(4)
   ) u_order (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (issue_rec || issue_out),
-      .in_ready (order_ready),
-      .in_data  (issue_out ? burst_t'{source: SOURCE_OUT, beats: out_beats} :
-                             burst_t'{source: SOURCE_REC, beats: BURST_W'(drain_beats)}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(issue_rec || issue_out),
+      .in_ready(order_ready),
+      .in_data(issue_out ? burst_t
+'{source: SOURCE_OUT, beats: out_beats}
+      : burst_t
+'{source: SOURCE_REC, beats: BURST_W'(drain_beats)}
+      ),
       .out_valid(order_valid),
       .out_ready(order_pop),
-      .out_data (order_head),
-      .count    (order_count)
+      .out_data(order_head),
+      .count(order_count)
   );
 
   // Response order of the issued bursts, for the stream of an error
@@ -319,7 +322,7 @@ module sqb_enc_dma_wr
 
   // Read the reconstruction rows of issued bursts into a small data FIFO ahead of the W channel
   assign read_issue = read_active && (data_count + data_pending < 3'(DATA_DEPTH));
-  assign read_done = read_issue && (read_col == 2'(read_beats - 3'd1));
+  assign read_done  = read_issue && (read_col == 2'(read_beats - 3'd1));
 
   always_ff @(posedge clk) begin
     if (!flush_n) begin
@@ -353,7 +356,7 @@ module sqb_enc_dma_wr
       data_pending <= data_pending + 3'(read_issue) - 3'(read_q);
     end
     read_chroma_q <= (read_row >= 5'(LUMA_ROWS));
-    read_slot_q <= read_slot;
+    read_slot_q   <= read_slot;
   end
 
   sqb_fifo #(
@@ -402,8 +405,8 @@ module sqb_enc_dma_wr
   // Responses
   assign m_axi_bready = rst_n;
   assign response_pop = m_axi_bvalid && m_axi_bready && response_valid;
-  assign unused_bid = m_axi_bid;
-  assign unused_data = ^{data_ready, order_count, response_count};
+  assign unused_bid   = m_axi_bid;
+  assign unused_data  = ^{data_ready, order_count, response_count};
 
   always_ff @(posedge clk) begin
     if (!flush_n) begin
@@ -415,13 +418,13 @@ module sqb_enc_dma_wr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err.error <= 1'b0;
+      err.error  <= 1'b0;
       err.stream <= STREAM_REC;
-      err.resp <= RESP_OKAY;
+      err.resp   <= RESP_OKAY;
     end else begin
       err.error <= response_pop && m_axi_bresp[1] && !error_seen && !blocked;
       if (response_pop && m_axi_bresp[1] && !error_seen && !blocked) begin
-        err.resp <= m_axi_bresp;
+        err.resp   <= m_axi_bresp;
         err.stream <= response_source ? STREAM_OUT : STREAM_REC;
       end
     end

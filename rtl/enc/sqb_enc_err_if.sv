@@ -8,16 +8,6 @@ interface sqb_enc_err_if;
   logic [1:0] resp;
   logic idle;
 
-  modport dma(
-      output error,
-      output stream,
-      output resp,
-      output idle
-  );
-  modport ctrl(
-      input error,
-      input stream,
-      input resp,
-      input idle
-  );
+  modport dma(output error, output stream, output resp, output idle);
+  modport ctrl(input error, input stream, input resp, input idle);
 endinterface

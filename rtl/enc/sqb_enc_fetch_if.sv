@@ -11,16 +11,6 @@ interface sqb_enc_fetch_if;
   // Fetched data for pos is in the buffer
   logic present;
 
-  modport ctrl(
-      output pos,
-      output take,
-      output retire,
-      input present
-  );
-  modport fetch(
-      input pos,
-      input take,
-      input retire,
-      output present
-  );
+  modport ctrl(output pos, output take, output retire, input present);
+  modport fetch(input pos, input take, input retire, output present);
 endinterface

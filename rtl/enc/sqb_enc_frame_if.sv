@@ -8,16 +8,6 @@ interface sqb_enc_frame_if;
   logic running;
   logic stop;
 
-  modport ctrl(
-      output cfg,
-      output start,
-      output running,
-      output stop
-  );
-  modport unit(
-      input cfg,
-      input start,
-      input running,
-      input stop
-  );
+  modport ctrl(output cfg, output start, output running, output stop);
+  modport unit(input cfg, input start, input running, input stop);
 endinterface

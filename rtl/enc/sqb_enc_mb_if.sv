@@ -8,16 +8,6 @@ interface sqb_enc_mb_if;
   mb_pos_t pos;
   logic done;
 
-  modport ctrl(
-      output valid,
-      input ready,
-      output pos,
-      input done
-  );
-  modport stage(
-      input valid,
-      output ready,
-      input pos,
-      output done
-  );
+  modport ctrl(output valid, input ready, output pos, input done);
+  modport stage(input valid, output ready, input pos, output done);
 endinterface

@@ -38,8 +38,5 @@ interface sqb_enc_out_if;
       input beat_strb,
       input beat_last
   );
-  modport ctrl(
-      input overflow,
-      input flushed
-  );
+  modport ctrl(input overflow, input flushed);
 endinterface

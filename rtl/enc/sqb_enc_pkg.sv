@@ -113,17 +113,17 @@ package sqb_enc_pkg;
 
   // Push refusal reasons
   typedef enum logic [3:0] {
-    PUSH_OK       = 4'd0,
-    PUSH_FULL     = 4'd1,
-    PUSH_WIDTH    = 4'd2,
-    PUSH_HEIGHT   = 4'd3,
-    PUSH_TYPE     = 4'd4,
-    PUSH_QP       = 4'd5,
+    PUSH_OK        = 4'd0,
+    PUSH_FULL      = 4'd1,
+    PUSH_WIDTH     = 4'd2,
+    PUSH_HEIGHT    = 4'd3,
+    PUSH_TYPE      = 4'd4,
+    PUSH_QP        = 4'd5,
     PUSH_FRAME_NUM = 4'd6,
-    PUSH_ALIGN    = 4'd7,
-    PUSH_STRIDE   = 4'd8,
-    PUSH_OVERLAP  = 4'd9,
-    PUSH_OUT_SIZE = 4'd10
+    PUSH_ALIGN     = 4'd7,
+    PUSH_STRIDE    = 4'd8,
+    PUSH_OVERLAP   = 4'd9,
+    PUSH_OUT_SIZE  = 4'd10
   } push_reason_e;
 
   // Memory streams

@@ -7,14 +7,6 @@ interface sqb_enc_queue_if;
   frame_cfg_t cfg;
   logic pop;
 
-  modport regs(
-      output valid,
-      output cfg,
-      input pop
-  );
-  modport ctrl(
-      input valid,
-      input cfg,
-      output pop
-  );
+  modport regs(output valid, output cfg, input pop);
+  modport ctrl(input valid, input cfg, output pop);
 endinterface

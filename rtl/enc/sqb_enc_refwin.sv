@@ -6,10 +6,10 @@ module sqb_enc_refwin
     input logic clk,
     input logic rst_n,
 
-    sqb_enc_frame_if.unit frame,
+    sqb_enc_frame_if.unit  frame,
     sqb_enc_fetch_if.fetch fetch,
     sqb_enc_rdreq_if.fetch rd,
-    sqb_enc_win_if.window win
+    sqb_enc_win_if.window  win
 );
   localparam int unsigned SETS = 3;
   localparam int unsigned BANK_W = $clog2(WINDOW_BANKS);
@@ -131,9 +131,9 @@ module sqb_enc_refwin
       setup <= setup - 2'd1;
     end
     stride16 <= frame.cfg.ref_stride << 4;
-    stride8 <= frame.cfg.ref_stride << 3;
+    stride8  <= frame.cfg.ref_stride << 3;
     stride10 <= stride8 + (frame.cfg.ref_stride << 1);
-    stride5 <= (frame.cfg.ref_stride << 2) + frame.cfg.ref_stride;
+    stride5  <= (frame.cfg.ref_stride << 2) + frame.cfg.ref_stride;
   end
 
   // Rows of the window inside the coded frame for the macroblock row being requested
@@ -191,9 +191,9 @@ module sqb_enc_refwin
     end else if (issue_active && !issue_open) begin
       // Open a group once its set is free: first rows at the top of the window
       if (set_free && setup == '0 && descriptor_ready) begin
-        issue_open <= 1'b1;
-        issue_row <= '0;
-        luma_addr <= top_luma + AXI_AW'({issue_gx, 6'd0});
+        issue_open  <= 1'b1;
+        issue_row   <= '0;
+        luma_addr   <= top_luma + AXI_AW'({issue_gx, 6'd0});
         chroma_addr <= top_chroma + AXI_AW'({issue_gx, 6'd0});
       end
     end else if (rd.req_valid && rd.req_ready) begin
@@ -205,7 +205,7 @@ module sqb_enc_refwin
       end
       if (group_issued) begin
         issue_open <= 1'b0;
-        issue_seq <= issue_seq + SEQ_W'(1);
+        issue_seq  <= issue_seq + SEQ_W'(1);
         if (last_group) begin
           issue_gx <= '0;
           issue_my <= issue_my + MB_ROW_W'(1);
@@ -215,7 +215,7 @@ module sqb_enc_refwin
 
           // Top row of the next window, 26 luma and 13 chroma rows above the macroblock row
           if (issue_my != '0) begin
-            top_luma <= row_luma - stride10;
+            top_luma   <= row_luma - stride10;
             top_chroma <= row_chroma - stride5;
           end
         end else begin
@@ -305,17 +305,19 @@ module sqb_enc_refwin
       next_row_bank <= '0;
     end else begin
       if (fetch.take) begin
-        cur_mx <= fetch.pos.mx;
-        cur_my <= fetch.pos.my;
+        cur_mx   <= fetch.pos.mx;
+        cur_my   <= fetch.pos.my;
         cur_bank <= take_bank;
         if (take_last) begin
-          pos_row_seq <= pos_row_seq + SEQ_W'(groups);
+          pos_row_seq   <= pos_row_seq + SEQ_W'(groups);
           next_row_bank <= {(take_set == 2'(SETS - 1)) ? 2'd0 : take_set + 2'd1, 2'b00};
         end
       end
 
       // Oldest macroblock in stage 2 first
-      case ({fetch.take, fetch.retire})
+      case ({
+        fetch.take, fetch.retire
+      })
         2'b10: begin
           retire_last[in_flight[0]] <= take_last;
           retire_release[in_flight[0]] <= take_release;
@@ -369,11 +371,11 @@ module sqb_enc_refwin
     if (row >= $signed({1'b0, height})) begin
       row = $signed({1'b0, height}) - (COORD_W + 1)'(1);
     end
-    lookup_valid <= win.req_valid && rst_n;
+    lookup_valid  <= win.req_valid && rst_n;
     lookup_chroma <= win.req_chroma;
-    lookup_first <= COORD_W'(first);
-    lookup_base <= COORD_W'(win.req_x);
-    lookup_width <= width;
+    lookup_first  <= COORD_W'(first);
+    lookup_base   <= COORD_W'(win.req_x);
+    lookup_width  <= width;
     if (win.req_chroma) begin
       lookup_row <= ROW_W'(COORD_W'(row) + COORD_W'(WINDOW_LUMA_ROWS + WINDOW_CHROMA_ABOVE) -
                            COORD_W'({cur_my, 3'd0}));
@@ -386,8 +388,7 @@ module sqb_enc_refwin
   always_comb begin
     logic signed [MB_COL_W+2:0] delta;
     logic [MB_COL_W+2:0] strip;
-    strip = lookup_chroma ? (MB_COL_W + 3)'(lookup_first >> 3) :
-        (MB_COL_W + 3)'(lookup_first >> 4);
+    strip = lookup_chroma ? (MB_COL_W + 3)'(lookup_first >> 3) : (MB_COL_W + 3)'(lookup_first >> 4);
     for (int index = 0; index < 3; index++) begin
       delta = $signed((MB_COL_W + 3)'(cur_bank)) + $signed(strip) + (MB_COL_W + 3)'(index) -
           $signed((MB_COL_W + 3)'(cur_mx));

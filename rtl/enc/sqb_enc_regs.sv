@@ -93,8 +93,8 @@ module sqb_enc_regs
     ADDR_REC_CHROMA,
     ADDR_REC_STRIDE,
     ADDR_SIDE_BASE,
-    ADDR_OUT_BASE = 4'd11,
-    ADDR_OUT_SIZE = 4'd12
+    ADDR_OUT_BASE   = 4'd11,
+    ADDR_OUT_SIZE   = 4'd12
   } addr_index_e;
 
   localparam int unsigned ADDRESSES = 13;
@@ -277,10 +277,10 @@ module sqb_enc_regs
 
   // Accept address and data in either order, one write and one read at a time
   assign s_axil_awready = rst_n && !aw_held;
-  assign s_axil_wready  = rst_n && !w_held;
+  assign s_axil_wready = rst_n && !w_held;
   assign s_axil_arready = rst_n && !ar_held;
-  assign s_axil_bvalid  = rst_n && (write_state == WRITE_RESPOND);
-  assign s_axil_rvalid  = rst_n && (read_state == READ_RESPOND);
+  assign s_axil_bvalid = rst_n && (write_state == WRITE_RESPOND);
+  assign s_axil_rvalid = rst_n && (read_state == READ_RESPOND);
 
   always_ff @(posedge clk) begin
     if (s_axil_awvalid && s_axil_awready) begin
@@ -522,7 +522,7 @@ module sqb_enc_regs
 
   always_ff @(posedge clk) begin
     for (int plane = 0; plane < PLANES; plane++) begin
-      extent_low[plane] <= plane_stride[plane][AXI_AW/2-1:0] * plane_rows[plane];
+      extent_low[plane]  <= plane_stride[plane][AXI_AW/2-1:0] * plane_rows[plane];
       extent_high[plane] <= plane_stride[plane][AXI_AW-1:AXI_AW/2] * plane_rows[plane];
     end
   end
@@ -686,7 +686,7 @@ module sqb_enc_regs
   end
 
   assign queue.valid = (level != '0);
-  assign queue.cfg = entry[0];
+  assign queue.cfg   = entry[0];
 
   // Push status
   always_ff @(posedge clk) begin
@@ -721,7 +721,7 @@ module sqb_enc_regs
   end
 
   assign ctl.enable = ctrl_enable;
-  assign ctl.abort  = ctrl_abort;
+  assign ctl.abort = ctrl_abort;
   assign ctl.resume = ctrl_resume;
 
   // Interrupt status, a set in the same cycle wins over a clear

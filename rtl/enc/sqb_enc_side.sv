@@ -6,10 +6,10 @@ module sqb_enc_side
     input logic clk,
     input logic rst_n,
 
-    sqb_enc_frame_if.unit frame,
+    sqb_enc_frame_if.unit  frame,
     sqb_enc_fetch_if.fetch fetch,
     sqb_enc_rdreq_if.fetch rd,
-    sqb_enc_side_if.fetch side
+    sqb_enc_side_if.fetch  side
 );
   localparam int unsigned DEPTH = 64;
   localparam int unsigned FIFO_COUNT_W = $clog2(DEPTH + 1);
@@ -52,7 +52,7 @@ module sqb_enc_side
   // Beats of the frame's records, two records a beat
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sizing <= 1'b0;
+      sizing  <= 1'b0;
       records <= '0;
     end else begin
       sizing <= frame.start && frame.cfg.side_enable;
@@ -127,8 +127,7 @@ module sqb_enc_side
 
   // Take one record a macroblock: the low half of a beat first
   assign head = half ? fifo_data[AXI_DW-1:AXI_DW/2] : fifo_data[AXI_DW/2-1:0];
-  assign fifo_pop = fetch.take && frame.cfg.side_enable &&
-      (half || records_left == RECORDS_W'(1));
+  assign fifo_pop = fetch.take && frame.cfg.side_enable && (half || records_left == RECORDS_W'(1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -7,14 +7,6 @@ interface sqb_enc_side_if;
   logic ready;
   side_rec_t rec;
 
-  modport fetch(
-      output valid,
-      input ready,
-      output rec
-  );
-  modport decide(
-      input valid,
-      output ready,
-      input rec
-  );
+  modport fetch(output valid, input ready, output rec);
+  modport decide(input valid, output ready, input rec);
 endinterface

@@ -11,16 +11,6 @@ interface sqb_enc_src_if;
   // Sixteen luma samples or eight Cb and Cr pairs, SRC_LATENCY cycles after the request
   logic [AXI_DW-1:0] rd_data;
 
-  modport decide(
-      output rd_valid,
-      output rd_chroma,
-      output rd_row,
-      input rd_data
-  );
-  modport buffer(
-      input rd_valid,
-      input rd_chroma,
-      input rd_row,
-      output rd_data
-  );
+  modport decide(output rd_valid, output rd_chroma, output rd_row, input rd_data);
+  modport buffer(input rd_valid, input rd_chroma, input rd_row, output rd_data);
 endinterface

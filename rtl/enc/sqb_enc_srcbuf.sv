@@ -6,10 +6,10 @@ module sqb_enc_srcbuf
     input logic clk,
     input logic rst_n,
 
-    sqb_enc_frame_if.unit frame,
+    sqb_enc_frame_if.unit  frame,
     sqb_enc_fetch_if.fetch fetch,
     sqb_enc_rdreq_if.fetch rd,
-    sqb_enc_src_if.buffer src
+    sqb_enc_src_if.buffer  src
 );
   localparam int unsigned LUMA_ROWS = 16;
   localparam int unsigned CHROMA_ROWS = 8;
@@ -185,21 +185,23 @@ module sqb_enc_srcbuf
     end else begin
       if (fetch.take) begin
         current_slot <= take_seq[0];
-        current_col <= fetch.pos.mx[1:0];
+        current_col  <= fetch.pos.mx[1:0];
         if (group_end) begin
           take_seq <= take_seq + SEQ_W'(1);
         end
       end
 
       // Note which macroblocks in stage 2 end their group, oldest first
-      case ({fetch.take, fetch.retire})
+      case ({
+        fetch.take, fetch.retire
+      })
         2'b10: begin
           retire_end[in_flight[0]] <= group_end;
           in_flight <= {in_flight[0], 1'b1};
         end
         2'b01: begin
           retire_end <= {1'b0, retire_end[1]};
-          in_flight <= {1'b0, in_flight[1]};
+          in_flight  <= {1'b0, in_flight[1]};
         end
         2'b11: begin
           if (in_flight[1]) begin
@@ -254,7 +256,7 @@ module sqb_enc_srcbuf
 
   always_ff @(posedge clk) begin
     read_chroma_q <= src.rd_chroma;
-    read_slot_q <= current_slot;
+    read_slot_q   <= current_slot;
     if (read_chroma_q) begin
       src.rd_data <= chroma_rdata;
     end else begin

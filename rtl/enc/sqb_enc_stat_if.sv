@@ -13,12 +13,7 @@ interface sqb_enc_stat_if;
   logic wait_stream;
   logic [AXI_AW-1:0] stream_bytes;
 
-  modport decide(
-      output mb_valid,
-      output mb_kind,
-      output mb_cost,
-      output dropped
-  );
+  modport decide(output mb_valid, output mb_kind, output mb_cost, output dropped);
   modport coder(output wait_stream);
   modport stream(output stream_bytes);
   modport regs(

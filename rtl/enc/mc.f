@@ -1,0 +1,1 @@
+rtl/enc/sqb_enc_mc.sv

@@ -275,6 +275,7 @@ module sqb_enc_ctrl
           if (teardown_ready && stages_idle && dma_idle) begin
             if (aborting || ctl.abort) begin
               ctl.abort_done <= 1'b1;
+              ctl.frame_error <= error_held;
               aborting <= 1'b0;
               state <= STATE_IDLE;
             end else begin

@@ -137,7 +137,9 @@ module sqb_enc_dma_wr
   // Fill: rows of one macroblock, then its commit; a group ends at its fourth column or the last
   assign group_end = (rec.wr_mx[1:0] == 2'd3) ||
       ((MB_COL_W + 1)'(rec.wr_mx) == mb_cols - (MB_COL_W + 1)'(1));
-  assign rec.space = (fill_seq - drained_seq) < SEQ_W'(2);
+  // After an error or a teardown the rows are dropped, so that mode decision can finish its
+  // macroblock
+  assign rec.space = blocked || ((fill_seq - drained_seq) < SEQ_W'(2));
   assign luma_write = rec.wr_valid && !rec.wr_chroma;
   assign chroma_write = rec.wr_valid && rec.wr_chroma;
 

@@ -379,8 +379,9 @@ module sqb_enc_intra
   end
 
   // Rows of a 16x16 or chroma prediction, one a cycle
-  assign intra.req_ready = intra.nb_valid && !rows_active && !block_valid && !block_out;
-  assign block_request   = intra.req_valid && intra.req_ready && (intra.req_kind == PRED_I4);
+  assign intra.req_ready = intra.nb_valid && !rows_active &&
+      ((intra.req_kind == PRED_I4) || (!block_valid && !block_out));
+  assign block_request = intra.req_valid && intra.req_ready && (intra.req_kind == PRED_I4);
 
   always_ff @(posedge clk) begin
     if (!rst_n || frame.start) begin

@@ -1,0 +1,1430 @@
+// Encoder mode decision
+
+module sqb_enc_decide
+  import sqb_enc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    sqb_enc_frame_if.unit  frame,
+    sqb_enc_mb_if.stage    mb,
+    sqb_enc_src_if.decide  src,
+    sqb_enc_side_if.decide side,
+    sqb_enc_mc_if.decide   mc,
+    sqb_enc_intra_if.decide intra,
+    sqb_enc_tq_if.decide   tq,
+    sqb_enc_rec_if.decide  rec,
+    sqb_enc_coef_if.decide coef,
+    sqb_enc_stat_if.decide stat
+);
+  localparam int unsigned ROWS = MB_SIZE;
+  localparam int unsigned CHROMA_ROWS = MB_SIZE / 2;
+  localparam int unsigned SOURCE_READS = ROWS + CHROMA_ROWS;
+  localparam int unsigned CANDIDATES = 3;
+  localparam int unsigned SATD_SUM_W = 20;
+  localparam int unsigned TAG_W = 5;
+  localparam int unsigned TAG_CHROMA = 4;
+  localparam int unsigned TAG_I4 = 16;
+  localparam int unsigned HEADER_BITS = 192;
+  localparam int unsigned LAMBDA_W = 7;
+
+  typedef enum logic [3:0] {
+    STATE_IDLE,
+    STATE_LOAD,
+    STATE_SETUP,
+    STATE_DROP,
+    STATE_EVAL,
+    STATE_CHOOSE,
+    STATE_ROUTE,
+    STATE_CHROMA,
+    STATE_FINAL,
+    STATE_BOUND,
+    STATE_WRITE,
+    STATE_COMMIT,
+    STATE_REC,
+    STATE_DONE
+  } state_e;
+
+  typedef enum logic [2:0] {
+    INTRA_IDLE,
+    INTRA_I16,
+    INTRA_I16_WAIT,
+    INTRA_I4_REQUEST,
+    INTRA_I4_CHOOSE,
+    INTRA_I4_TRANSFORM,
+    INTRA_I4_WAIT,
+    INTRA_DONE
+  } intra_state_e;
+
+  typedef enum logic [2:0] {
+    FINAL_IDLE,
+    FINAL_PREDICT,
+    FINAL_LUMA,
+    FINAL_CHROMA,
+    FINAL_WAIT,
+    FINAL_DONE
+  } final_state_e;
+
+  // Winner kinds in tie order
+  typedef enum logic [2:0] {
+    WIN_SKIP_VECTOR,
+    WIN_ZERO,
+    WIN_EXTERNAL,
+    WIN_I16,
+    WIN_I4
+  } winner_e;
+
+  state_e state;
+  intra_state_e intra_state;
+  final_state_e final_state;
+
+  // Macroblock and frame settings
+  mb_pos_t pos;
+  logic p_frame;
+  logic i4_enabled;
+  logic side_taken;
+  side_rec_t side_rec;
+  logic [QP_W-1:0] qp;
+  logic [LAMBDA_W-1:0] lambda;
+  logic [COST_W-1:0] penalty;
+
+  // Source macroblock
+  logic [ROWS-1:0][MB_SIZE-1:0][SAMPLE_W-1:0] source_luma;
+  logic [CHROMA_ROWS-1:0][MB_SIZE-1:0][SAMPLE_W-1:0] source_chroma;
+  logic [4:0] read_count;
+  logic [4:0] land_count;
+  logic [SRC_LATENCY-1:0] read_line;
+  logic [SRC_LATENCY-1:0][4:0] read_index_line;
+
+  // Neighbours and vectors
+  logic nb_seen;
+  nb_info_t nb_a;
+  nb_info_t nb_b;
+  nb_info_t nb_c;
+  nb_info_t nb_d;
+  mv_t mvp;
+  mv_t mv_skip;
+  logic [1:0] setup_step;
+
+  // Inter candidates
+  logic [CANDIDATES-1:0] cand_eval;
+  logic [CANDIDATES-1:0] cand_drop;
+  mv_t [CANDIDATES-1:0] cand_mv;
+  logic [CANDIDATES-1:0][COST_W-1:0] cand_cost;
+  logic [1:0] issue_cand;
+  logic inter_issuing;
+  logic [1:0] rx_cand;
+  logic [CANDIDATES-1:0][1:0] issued;
+  logic [1:0] issued_count;
+  logic [1:0] rx_slot;
+  logic [CANDIDATES-1:0][4:0] cand_blocks;
+  logic [CANDIDATES-1:0][SATD_SUM_W-1:0] cand_satd;
+  logic inter_done;
+
+  // SATD units: one for inter and chroma, one for I16x16 and the I4x4 loop
+  logic band1_valid;
+  logic signed [15:0][8:0] band1_row;
+  logic [1:0] band1_index;
+  logic [TAG_W-1:0] band1_tag;
+  logic blocks1_valid;
+  logic signed [15:0][8:0] blocks1;
+  logic [1:0] blocks1_column;
+  logic [TAG_W-1:0] blocks1_tag;
+  logic satd1_valid;
+  logic [15:0] satd1;
+  logic [TAG_W-1:0] satd1_tag;
+
+  logic band2_valid;
+  logic signed [15:0][8:0] band2_row;
+  logic [1:0] band2_index;
+  logic [TAG_W-1:0] band2_tag;
+  logic blocks2_valid;
+  logic signed [15:0][8:0] blocks2;
+  logic [1:0] blocks2_column;
+  logic [TAG_W-1:0] blocks2_tag;
+  logic satd2_in_valid;
+  logic signed [15:0][8:0] satd2_in;
+  logic [TAG_W-1:0] satd2_in_tag;
+  logic satd2_valid;
+  logic [15:0] satd2;
+  logic [TAG_W-1:0] satd2_tag;
+
+  // Intra evaluation
+  logic intra_start;
+  logic [1:0] i16_mode_next;
+  logic i16_issue_done;
+  logic [1:0] i16_rx_mode;
+  logic [3:0] i16_avail;
+  logic [3:0] i16_eval;
+  logic [3:0][4:0] i16_blocks;
+  logic [3:0][SATD_SUM_W-1:0] i16_satd;
+  logic [3:0] i4_block;
+  logic [3:0] i4_request_mode;
+  logic [3:0] i4_rx_mode;
+  logic [3:0] i4_satd_count;
+  logic [8:0] i4_avail;
+  logic [8:0][15:0][SAMPLE_W-1:0] i4_preds;
+  logic [3:0] i4_best_mode;
+  logic [COST_W-1:0] i4_best_cost;
+  logic i4_best_found;
+  logic [3:0] i4_predicted;
+  logic [15:0][3:0] i4_modes;
+  logic [15:0][3:0] i4_pred_modes;
+  logic [COST_W-1:0] i4_total;
+  logic i4_evaluated;
+  logic i4_rec_seen;
+  logic i4_lvl_seen;
+
+  // Chroma mode
+  logic [1:0] chroma_issue_mode;
+  logic chroma_issue_done;
+  logic [1:0] chroma_rx_mode;
+  logic [3:0] chroma_avail;
+  logic [3:0][3:0] chroma_blocks;
+  logic [3:0][SATD_SUM_W-1:0] chroma_satd;
+  logic [1:0] chroma_mode;
+
+  // Choice
+  winner_e winner;
+  logic [COST_W-1:0] best_cost;
+  mv_t best_mv;
+  logic [1:0] i16_mode;
+  logic [COST_W-1:0] i16_cost;
+
+  // Final pass
+  logic [ROWS-1:0][MB_SIZE-1:0][SAMPLE_W-1:0] pred_luma;
+  logic [CHROMA_ROWS-1:0][MB_SIZE-1:0][SAMPLE_W-1:0] pred_chroma;
+  logic luma_pred_done;
+  logic chroma_pred_done;
+  logic chroma_requested;
+  logic luma_requested;
+  logic [4:0] send_block;
+  logic luma_sent;
+  logic chroma_sent;
+  logic rec_luma_last;
+  logic rec_chroma_last;
+  logic [ROWS-1:0][MB_SIZE-1:0][SAMPLE_W-1:0] rec_luma;
+  logic [CHROMA_ROWS-1:0][MB_SIZE-1:0][SAMPLE_W-1:0] rec_chroma;
+  logic [15:0][COUNT_W-1:0] luma_counts;
+  logic [7:0][COUNT_W-1:0] chroma_counts;
+  logic [COUNT_W-1:0] luma_dc_count;
+  logic [COUNT_W-1:0] chroma_dc_count;
+
+  // Bound and header
+  logic bound_clear;
+  logic [15:0] bound_i4;
+  logic [15:0] bound_final;
+  logic [3:0] bound_wait;
+  logic pcm;
+  mb_kind_e kind;
+  logic [5:0] cbp;
+  coef_header_t header;
+  logic [4:0] write_row;
+  logic [4:0] rec_row;
+
+  // Transform port drivers of the I4x4 loop and the final pass
+  logic tq_i4_valid;
+  logic tq_final_valid;
+  logic unused_fields;
+  tq_kind_e tq_final_kind;
+
+  // Lambda by QP
+  function automatic logic [LAMBDA_W-1:0] lambda_of(logic [QP_W-1:0] value);
+    case (value)
+      6'd17, 6'd18, 6'd19, 6'd20: return 7'd2;
+      6'd21, 6'd22, 6'd23: return 7'd3;
+      6'd24, 6'd25: return 7'd4;
+      6'd26, 6'd27: return 7'd5;
+      6'd28: return 7'd6;
+      6'd29, 6'd30: return 7'd7;
+      6'd31: return 7'd8;
+      6'd32: return 7'd9;
+      6'd33: return 7'd10;
+      6'd34: return 7'd12;
+      6'd35: return 7'd13;
+      6'd36: return 7'd15;
+      6'd37: return 7'd17;
+      6'd38: return 7'd19;
+      6'd39: return 7'd21;
+      6'd40: return 7'd23;
+      6'd41: return 7'd26;
+      6'd42: return 7'd30;
+      6'd43: return 7'd33;
+      6'd44: return 7'd37;
+      6'd45: return 7'd42;
+      6'd46: return 7'd47;
+      6'd47: return 7'd53;
+      6'd48: return 7'd59;
+      6'd49: return 7'd66;
+      6'd50: return 7'd74;
+      6'd51: return 7'd83;
+      default: return 7'd1;
+    endcase
+  endfunction
+
+  // Length of the signed Exp-Golomb code of a vector difference
+  function automatic logic [5:0] se_bits(logic signed [MV_W:0] value);
+    logic [MV_W+1:0] code;
+    logic [4:0] top;
+    code = (value > 0) ? (MV_W + 2)'({value, 1'b0}) - (MV_W + 2)'(1) : (MV_W + 2)'({-value, 1'b0});
+    code = code + (MV_W + 2)'(1);
+    top  = '0;
+    for (int bit_index = 0; bit_index < MV_W + 2; bit_index++) begin
+      if (code[bit_index]) begin
+        top = 5'(bit_index);
+      end
+    end
+    return {top, 1'b1};
+  endfunction
+
+  // Position of a 4x4 block in luma4x4BlkIdx order
+  function automatic logic [1:0] block_x(logic [3:0] index);
+    logic unused_bits;
+    unused_bits = ^{index[3], index[1]};
+    return {index[2], index[0]};
+  endfunction
+
+  function automatic logic [1:0] block_y(logic [3:0] index);
+    logic unused_bits;
+    unused_bits = ^{index[2], index[0]};
+    return {index[3], index[1]};
+  endfunction
+
+  // Block index from its position
+  function automatic logic [3:0] block_at(logic [1:0] x, logic [1:0] y);
+    return {y[1], x[1], y[0], x[0]};
+  endfunction
+
+  // Vector inside the window's reach
+  function automatic logic in_reach(mv_t value);
+    return (value.x >= MV_W'(REACH_X_MIN)) && (value.x <= MV_W'(REACH_X_MAX)) &&
+        (value.y >= MV_W'(REACH_Y_MIN)) && (value.y <= MV_W'(REACH_Y_MAX));
+  endfunction
+
+  // Difference of a source row and a prediction row
+  function automatic logic signed [15:0][8:0] row_diff(logic [MB_SIZE-1:0][SAMPLE_W-1:0] source,
+                                                       logic [MB_SIZE-1:0][SAMPLE_W-1:0] pred);
+    logic signed [15:0][8:0] result;
+    for (int index = 0; index < MB_SIZE; index++) begin
+      result[index] = 9'({1'b0, source[index]}) - 9'({1'b0, pred[index]});
+    end
+    return result;
+  endfunction
+
+  // Chroma row as eight Cb then eight Cr differences
+  function automatic logic signed [15:0][8:0] chroma_diff(logic [MB_SIZE-1:0][SAMPLE_W-1:0] source,
+                                                          logic [MB_SIZE-1:0][SAMPLE_W-1:0] pred);
+    logic signed [15:0][8:0] result;
+    for (int pair = 0; pair < 8; pair++) begin
+      result[pair]   = 9'({1'b0, source[2*pair]}) - 9'({1'b0, pred[2*pair]});
+      result[8+pair] = 9'({1'b0, source[2*pair+1]}) - 9'({1'b0, pred[2*pair+1]});
+    end
+    return result;
+  endfunction
+
+  // Macroblock handover
+  assign mb.ready = (state == STATE_IDLE) && coef.space;
+  assign p_frame = (frame.cfg.frame_type == FRAME_P);
+  assign i4_enabled = p_frame ? frame.cfg.mode_enable[MODE_I4_PFRAME] :
+      frame.cfg.mode_enable[MODE_I4_IFRAME];
+  assign penalty = p_frame ? COST_W'(frame.cfg.intra_penalty) : '0;
+
+  // Read the source macroblock: sixteen luma rows, then eight chroma rows
+  assign src.rd_valid = (state == STATE_LOAD) && (read_count < 5'(SOURCE_READS));
+  assign src.rd_chroma = (read_count >= 5'(ROWS));
+  assign src.rd_row = (read_count >= 5'(ROWS)) ? 4'(read_count - 5'(ROWS)) : read_count[3:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame.start) begin
+      read_count <= '0;
+      land_count <= '0;
+      read_line  <= '0;
+    end else begin
+      read_line <= {read_line[SRC_LATENCY-2:0], src.rd_valid};
+      if (mb.valid && mb.ready) begin
+        read_count <= '0;
+        land_count <= '0;
+      end else if (src.rd_valid) begin
+        read_count <= read_count + 5'd1;
+      end
+      if (read_line[SRC_LATENCY-1]) begin
+        land_count <= land_count + 5'd1;
+      end
+    end
+    read_index_line <= {read_index_line[SRC_LATENCY-2:0], read_count};
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_line[SRC_LATENCY-1]) begin
+      if (read_index_line[SRC_LATENCY-1] < 5'(ROWS)) begin
+        source_luma[read_index_line[SRC_LATENCY-1][3:0]] <= src.rd_data;
+      end else begin
+        source_chroma[3'(read_index_line[SRC_LATENCY-1]-5'(ROWS))] <= src.rd_data;
+      end
+    end
+  end
+
+  // Side information and neighbours of the macroblock
+  assign side.ready = (state == STATE_LOAD) && !side_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame.start) begin
+      side_taken <= 1'b0;
+      side_rec <= '0;
+      nb_seen <= 1'b0;
+    end else if (mb.valid && mb.ready) begin
+      side_taken <= 1'b0;
+      nb_seen <= 1'b0;
+    end else begin
+      if (side.valid && side.ready) begin
+        side_taken <= 1'b1;
+        side_rec   <= frame.cfg.side_enable ? side.rec : '0;
+      end
+      if (state == STATE_LOAD && intra.nb_valid && !nb_seen) begin
+        nb_seen <= 1'b1;
+        nb_a <= intra.nb_a;
+        nb_b <= intra.nb_b;
+        nb_c <= intra.nb_c;
+        nb_d <= intra.nb_d;
+      end
+    end
+  end
+
+  assign intra.mb_start = mb.valid && mb.ready;
+  assign intra.pos = mb.pos;
+
+  sqb_enc_mvpred u_mvpred (
+      .clk    (clk),
+      .nb_a   (nb_a),
+      .nb_b   (nb_b),
+      .nb_c   (nb_c),
+      .nb_d   (nb_d),
+      .mvp    (mvp),
+      .mv_skip(mv_skip)
+  );
+
+  // Main state
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame.start) begin
+      state <= STATE_IDLE;
+      pos <= '0;
+      setup_step <= '0;
+      qp <= '0;
+      lambda <= 7'd1;
+      cand_eval <= '0;
+      cand_drop <= '0;
+      cand_mv <= '0;
+      intra_start <= 1'b0;
+      bound_wait <= '0;
+      write_row <= '0;
+      rec_row <= '0;
+    end else begin
+      intra_start <= 1'b0;
+      case (state)
+        STATE_IDLE: begin
+          if (mb.valid && mb.ready) begin
+            pos   <= mb.pos;
+            state <= STATE_LOAD;
+          end
+        end
+
+        // Source rows, side record and neighbours
+        STATE_LOAD: begin
+          if (land_count == 5'(SOURCE_READS) && side_taken && nb_seen) begin
+            state <= STATE_SETUP;
+            setup_step <= '0;
+          end
+        end
+
+        // QP, lambda, vectors and candidates
+        STATE_SETUP: begin
+          setup_step <= setup_step + 2'd1;
+          if (setup_step == 2'd0) begin
+            logic signed [QP_W+2:0] offset_qp;
+            offset_qp = $signed((QP_W + 3)'(frame.cfg.qp)) + (QP_W + 3)'(side_rec.qp_offset);
+            if (offset_qp < 0) begin
+              qp <= '0;
+            end else if (offset_qp > (QP_W + 3)'(QP_MAX)) begin
+              qp <= QP_W'(QP_MAX);
+            end else begin
+              qp <= QP_W'(offset_qp);
+            end
+          end
+          if (setup_step == 2'd1) begin
+            logic inter;
+            logic [CANDIDATES-1:0] wanted;
+            mv_t [CANDIDATES-1:0] vectors;
+            lambda <= lambda_of(qp);
+            inter = p_frame && !side_rec.flags[SIDE_FLAG_INTRA];
+            vectors[0] = mv_skip;
+            vectors[1] = '0;
+            vectors[2] = side_rec.mv;
+            wanted[0] = inter;
+            wanted[1] = inter && (mv_skip != '0);
+            wanted[2] = inter && frame.cfg.side_enable && side_rec.flags[SIDE_FLAG_VALID] &&
+                frame.cfg.mode_enable[MODE_EXTERNAL] && (side_rec.mv != mv_skip) &&
+                (side_rec.mv != '0);
+            cand_mv <= vectors;
+            for (int index = 0; index < CANDIDATES; index++) begin
+              cand_eval[index] <= wanted[index] && in_reach(vectors[index]);
+              cand_drop[index] <= wanted[index] && !in_reach(vectors[index]);
+            end
+            state <= STATE_DROP;
+          end
+        end
+
+        // Count dropped candidates one a cycle, then evaluate
+        STATE_DROP: begin
+          if (cand_drop[0]) begin
+            cand_drop[0] <= 1'b0;
+          end else if (cand_drop[1]) begin
+            cand_drop[1] <= 1'b0;
+          end else if (cand_drop[2]) begin
+            cand_drop[2] <= 1'b0;
+          end else begin
+            intra_start <= 1'b1;
+            state <= STATE_EVAL;
+          end
+        end
+
+        STATE_EVAL: begin
+          if (inter_done && intra_state == INTRA_DONE && !intra_start) begin
+            state <= STATE_CHOOSE;
+          end
+        end
+
+        STATE_CHOOSE: state <= STATE_ROUTE;
+
+        // Intra winners choose their chroma mode first
+        STATE_ROUTE: state <= (winner >= WIN_I16) ? STATE_CHROMA : STATE_FINAL;
+
+        STATE_CHROMA: begin
+          if (&chroma_done_modes) begin
+            state <= STATE_FINAL;
+          end
+        end
+
+        STATE_FINAL: begin
+          if (final_state == FINAL_DONE) begin
+            state <= STATE_BOUND;
+            bound_wait <= '0;
+          end
+        end
+
+        // Let the bound sums settle
+        STATE_BOUND: begin
+          bound_wait <= bound_wait + 4'd1;
+          if (bound_wait == 4'd6) begin
+            state <= STATE_WRITE;
+            write_row <= pcm_next ? 5'd1 : 5'd0;
+          end
+        end
+
+        // PCM rows, then the header row and the commit
+        STATE_WRITE: begin
+          if (write_row == 5'd0) begin
+            state <= STATE_COMMIT;
+          end else if (write_row == 5'(PCM_ROWS)) begin
+            write_row <= '0;
+          end else begin
+            write_row <= write_row + 5'd1;
+          end
+        end
+
+        STATE_COMMIT: begin
+          state   <= STATE_REC;
+          rec_row <= '0;
+        end
+
+        // Reconstruction rows once the buffer has room, then the commits
+        STATE_REC: begin
+          if (rec_row != '0 || rec.space) begin
+            rec_row <= rec_row + 5'd1;
+            if (rec_row == 5'(ROWS + CHROMA_ROWS - 1)) begin
+              state <= STATE_DONE;
+            end
+          end
+        end
+
+        STATE_DONE: state <= STATE_IDLE;
+        default: state <= STATE_IDLE;
+      endcase
+    end
+  end
+
+  assign stat.dropped = (state == STATE_DROP) && (|cand_drop);
+
+  // Inter evaluation: the candidates' luma predictions in order, on the first SATD unit
+  logic [CANDIDATES-1:0] cand_done;
+  logic final_mc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame.start || state == STATE_SETUP) begin
+      issue_cand <= '0;
+      inter_issuing <= 1'b0;
+      issued <= '0;
+      issued_count <= '0;
+      rx_slot <= '0;
+      cand_blocks <= '0;
+      cand_satd <= '0;
+    end else begin
+      if (intra_start) begin
+        inter_issuing <= 1'b1;
+      end
+
+      // Skip the candidates not evaluated; note the order of the others
+      if (inter_issuing) begin
+        if (issue_cand == 2'(CANDIDATES)) begin
+          inter_issuing <= 1'b0;
+        end else if (!cand_eval[issue_cand]) begin
+          issue_cand <= issue_cand + 2'd1;
+        end else if (mc.cmd_ready) begin
+          issue_cand <= issue_cand + 2'd1;
+          issued[issued_count] <= issue_cand;
+          issued_count <= issued_count + 2'd1;
+        end
+      end
+      if (mc.pred_valid && mc.pred_last && state == STATE_EVAL) begin
+        rx_slot <= rx_slot + 2'd1;
+      end
+      if (satd1_valid && satd1_tag < TAG_W'(CANDIDATES)) begin
+        cand_blocks[satd1_tag[1:0]] <= cand_blocks[satd1_tag[1:0]] + 5'd1;
+        cand_satd[satd1_tag[1:0]]   <= cand_satd[satd1_tag[1:0]] + SATD_SUM_W'(satd1);
+      end
+    end
+  end
+
+  assign rx_cand = issued[rx_slot];
+
+  always_comb begin
+    for (int index = 0; index < CANDIDATES; index++) begin
+      cand_done[index] = !cand_eval[index] || (cand_blocks[index] == 5'd16);
+    end
+  end
+
+  assign inter_done = &cand_done && !inter_issuing;
+
+  always_comb begin
+    for (int index = 0; index < CANDIDATES; index++) begin
+      logic signed [MV_W:0] dx;
+      logic signed [MV_W:0] dy;
+      dx = (MV_W + 1)'(cand_mv[index].x) - (MV_W + 1)'(mvp.x);
+      dy = (MV_W + 1)'(cand_mv[index].y) - (MV_W + 1)'(mvp.y);
+      cand_cost[index] = COST_W'(cand_satd[index]) +
+          COST_W'(lambda) * (COST_W'(se_bits(dx)) + COST_W'(se_bits(dy)) + COST_W'(1));
+    end
+  end
+
+  // Motion compensation commands: candidates, then the winner's luma and chroma
+  assign final_mc = (final_state == FINAL_PREDICT) && (winner <= WIN_EXTERNAL);
+  assign mc.cmd_valid = (inter_issuing && issue_cand < 2'(CANDIDATES) && cand_eval[issue_cand]) ||
+      (final_mc && (!luma_requested || !chroma_requested));
+  assign mc.cmd_chroma = final_mc && luma_requested;
+  assign mc.cmd_mv = final_mc ? best_mv : cand_mv[issue_cand];
+  assign mc.cmd_mx = pos.mx;
+  assign mc.cmd_my = pos.my;
+
+  // First SATD unit: inter rows, then chroma rows
+  always_comb begin
+    band1_valid = 1'b0;
+    band1_row   = '0;
+    band1_index = '0;
+    band1_tag   = '0;
+    if (state == STATE_EVAL && mc.pred_valid) begin
+      band1_valid = 1'b1;
+      band1_row   = row_diff(source_luma[mc.pred_row], mc.pred_data);
+      band1_index = mc.pred_row[1:0];
+      band1_tag   = TAG_W'(rx_cand);
+    end else if (state == STATE_CHROMA && intra.pred_valid) begin
+      band1_valid = 1'b1;
+      band1_row   = chroma_diff(source_chroma[intra.pred_row[2:0]], intra.pred_data);
+      band1_index = intra.pred_row[1:0];
+      band1_tag   = TAG_W'(TAG_CHROMA) + TAG_W'(chroma_rx_mode);
+    end
+  end
+
+  sqb_enc_band #(
+      .TAG_W(TAG_W)
+  ) u_band1 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (band1_valid),
+      .in_row    (band1_row),
+      .in_index  (band1_index),
+      .in_tag    (band1_tag),
+      .out_valid (blocks1_valid),
+      .out_block (blocks1),
+      .out_column(blocks1_column),
+      .out_tag   (blocks1_tag)
+  );
+
+  sqb_enc_satd #(
+      .TAG_W(TAG_W)
+  ) u_satd1 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (blocks1_valid),
+      .in_diff  (blocks1),
+      .in_tag   (blocks1_tag),
+      .out_valid(satd1_valid),
+      .out_satd (satd1),
+      .out_tag  (satd1_tag)
+  );
+
+  // Intra evaluation: I16x16 modes, then the I4x4 loop, on the second SATD unit
+  logic i16_requesting;
+  logic i4_requesting;
+  logic chroma_requesting;
+  logic final_intra_luma;
+  logic final_intra_chroma;
+  logic [3:0] chroma_done_modes;
+
+  assign i16_requesting = (intra_state == INTRA_I16) && !i16_issue_done;
+  assign i4_requesting = (intra_state == INTRA_I4_REQUEST) && (i4_request_mode < 4'(I4_MODES));
+  assign chroma_requesting = (state == STATE_CHROMA) && !chroma_issue_done;
+  assign final_intra_luma = (final_state == FINAL_PREDICT) && (winner == WIN_I16) &&
+      !luma_requested;
+  assign final_intra_chroma = (final_state == FINAL_PREDICT) && (winner >= WIN_I16) &&
+      !chroma_requested && (luma_requested || winner == WIN_I4);
+
+  always_comb begin
+    intra.req_valid = 1'b0;
+    intra.req_kind  = PRED_I16;
+    intra.req_mode  = '0;
+    intra.req_block = i4_block;
+    if (i16_requesting) begin
+      intra.req_valid = 1'b1;
+      intra.req_mode  = {2'b00, i16_mode_next};
+    end else if (i4_requesting) begin
+      intra.req_valid = 1'b1;
+      intra.req_kind  = PRED_I4;
+      intra.req_mode  = i4_request_mode;
+    end else if (chroma_requesting) begin
+      intra.req_valid = 1'b1;
+      intra.req_kind  = PRED_CHROMA;
+      intra.req_mode  = {2'b00, chroma_issue_mode};
+    end else if (final_intra_luma) begin
+      intra.req_valid = 1'b1;
+      intra.req_mode  = {2'b00, i16_mode};
+    end else if (final_intra_chroma) begin
+      intra.req_valid = 1'b1;
+      intra.req_kind  = PRED_CHROMA;
+      intra.req_mode  = {2'b00, chroma_mode};
+    end
+  end
+
+  // Predicted I4x4 mode: DC where a neighbour block is missing, else the smaller neighbour mode,
+  // a block outside an I4x4 macroblock counting as DC
+  always_comb begin
+    logic [1:0] x;
+    logic [1:0] y;
+    logic left_avail;
+    logic top_avail;
+    logic [3:0] left_mode;
+    logic [3:0] top_mode;
+    x = block_x(i4_block);
+    y = block_y(i4_block);
+    if (x != '0) begin
+      left_avail = 1'b1;
+      left_mode  = i4_modes[block_at(x-2'd1, y)];
+    end else begin
+      left_avail = nb_a.avail;
+      left_mode  = (nb_a.kind == KIND_I4X4) ? nb_a.edge_modes[y] : I4_DC;
+    end
+    if (y != '0) begin
+      top_avail = 1'b1;
+      top_mode  = i4_modes[block_at(x, y-2'd1)];
+    end else begin
+      top_avail = nb_b.avail;
+      top_mode  = (nb_b.kind == KIND_I4X4) ? nb_b.edge_modes[x] : I4_DC;
+    end
+    if (!left_avail || !top_avail) begin
+      i4_predicted = I4_DC;
+    end else begin
+      i4_predicted = (left_mode < top_mode) ? left_mode : top_mode;
+    end
+  end
+
+  // Rows of I16x16 predictions, and the difference blocks of I4x4 predictions
+  always_comb begin
+    band2_valid = (intra_state == INTRA_I16 || intra_state == INTRA_I16_WAIT) && intra.pred_valid;
+    band2_row   = row_diff(source_luma[intra.pred_row], intra.pred_data);
+    band2_index = intra.pred_row[1:0];
+    band2_tag   = TAG_W'(i16_rx_mode);
+  end
+
+  sqb_enc_band #(
+      .TAG_W(TAG_W)
+  ) u_band2 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (band2_valid),
+      .in_row    (band2_row),
+      .in_index  (band2_index),
+      .in_tag    (band2_tag),
+      .out_valid (blocks2_valid),
+      .out_block (blocks2),
+      .out_column(blocks2_column),
+      .out_tag   (blocks2_tag)
+  );
+
+  always_comb begin
+    logic [1:0] x;
+    logic [1:0] y;
+    x = block_x(i4_block);
+    y = block_y(i4_block);
+    satd2_in_valid = blocks2_valid;
+    satd2_in = blocks2;
+    satd2_in_tag = blocks2_tag;
+    if (intra_state == INTRA_I4_REQUEST && intra.pred_valid) begin
+      satd2_in_valid = 1'b1;
+      satd2_in_tag   = TAG_W'(TAG_I4) + TAG_W'(i4_rx_mode);
+      for (int row = 0; row < 4; row++) begin
+        for (int column = 0; column < 4; column++) begin
+          satd2_in[4*row+column] = 9'({1'b0, source_luma[4*y+2'(row)][4*x+2'(column)]}) -
+              9'({1'b0, intra.pred_data[(4*row+column)*SAMPLE_W+:SAMPLE_W]});
+        end
+      end
+    end
+  end
+
+  sqb_enc_satd #(
+      .TAG_W(TAG_W)
+  ) u_satd2 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (satd2_in_valid),
+      .in_diff  (satd2_in),
+      .in_tag   (satd2_in_tag),
+      .out_valid(satd2_valid),
+      .out_satd (satd2),
+      .out_tag  (satd2_tag)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame.start) begin
+      intra_state <= INTRA_IDLE;
+      i16_mode_next <= '0;
+      i16_issue_done <= 1'b0;
+      i16_rx_mode <= '0;
+      i16_avail <= '0;
+      i16_eval <= '0;
+      i16_blocks <= '0;
+      i16_satd <= '0;
+      i4_block <= '0;
+      i4_request_mode <= '0;
+      i4_rx_mode <= '0;
+      i4_satd_count <= '0;
+      i4_avail <= '0;
+      i4_best_mode <= '0;
+      i4_best_cost <= '0;
+      i4_best_found <= 1'b0;
+      i4_modes <= '0;
+      i4_pred_modes <= '0;
+      i4_total <= '0;
+      i4_evaluated <= 1'b0;
+      i4_rec_seen <= 1'b0;
+      i4_lvl_seen <= 1'b0;
+      tq_i4_valid <= 1'b0;
+    end else begin
+      case (intra_state)
+        INTRA_IDLE: begin
+          if (intra_start) begin
+            intra_state <= INTRA_I16;
+            i16_mode_next <= frame.cfg.mode_enable[MODE_I16] ? 2'd0 : I16_DC;
+            i16_issue_done <= 1'b0;
+            i16_rx_mode <= frame.cfg.mode_enable[MODE_I16] ? 2'd0 : I16_DC;
+            i16_eval <= frame.cfg.mode_enable[MODE_I16] ? 4'b1111 : 4'b0100;
+            i16_avail <= '0;
+            i16_blocks <= '0;
+            i16_satd <= '0;
+            i4_evaluated <= 1'b0;
+            i4_modes <= {16{I4_DC}};
+            i4_total <= '0;
+          end
+        end
+
+        // One request a mode, then its sixteen SATD blocks
+        INTRA_I16: begin
+          if (i16_requesting && intra.req_ready) begin
+            if (i16_mode_next == 2'd3 || !frame.cfg.mode_enable[MODE_I16]) begin
+              i16_issue_done <= 1'b1;
+            end else begin
+              i16_mode_next <= i16_mode_next + 2'd1;
+            end
+          end
+          if (i16_issue_done) begin
+            intra_state <= INTRA_I16_WAIT;
+          end
+        end
+
+        INTRA_I16_WAIT: begin
+          if ((i16_blocks[0] == 5'd16 || !i16_eval[0]) && (i16_blocks[1] == 5'd16 || !i16_eval[1]) &&
+              (i16_blocks[2] == 5'd16 || !i16_eval[2]) &&
+              (i16_blocks[3] == 5'd16 || !i16_eval[3])) begin
+            if (i4_enabled) begin
+              intra_state <= INTRA_I4_REQUEST;
+              i4_block <= '0;
+              i4_request_mode <= '0;
+              i4_rx_mode <= '0;
+              i4_satd_count <= '0;
+              i4_best_found <= 1'b0;
+            end else begin
+              intra_state <= INTRA_DONE;
+            end
+          end
+        end
+
+        // Nine mode requests of a block; their SATDs come back in order
+        INTRA_I4_REQUEST: begin
+          if (i4_requesting && intra.req_ready) begin
+            i4_request_mode <= i4_request_mode + 4'd1;
+          end
+          if (intra.pred_valid) begin
+            i4_preds[i4_rx_mode] <= intra.pred_data;
+            i4_avail[i4_rx_mode] <= intra.pred_avail;
+            i4_rx_mode <= i4_rx_mode + 4'd1;
+          end
+          if (satd2_valid && satd2_tag >= TAG_W'(TAG_I4)) begin
+            logic [3:0] mode;
+            logic [COST_W-1:0] cost;
+            mode = 4'(satd2_tag - TAG_W'(TAG_I4));
+            cost = COST_W'(satd2) + COST_W'(lambda) * ((mode == i4_predicted) ? COST_W'(1) :
+                                                       COST_W'(4));
+            i4_satd_count <= i4_satd_count + 4'd1;
+            if (i4_avail[mode] && (!i4_best_found || cost < i4_best_cost)) begin
+              i4_best_found <= 1'b1;
+              i4_best_mode  <= mode;
+              i4_best_cost  <= cost;
+            end
+            if (i4_satd_count == 4'(I4_MODES - 1)) begin
+              intra_state <= INTRA_I4_CHOOSE;
+            end
+          end
+        end
+
+        // Keep the winning mode and send its residual through the transform
+        INTRA_I4_CHOOSE: begin
+          i4_modes[i4_block] <= i4_best_mode;
+          i4_pred_modes[i4_block] <= i4_predicted;
+          i4_total <= i4_total + i4_best_cost;
+          tq_i4_valid <= 1'b1;
+          i4_rec_seen <= 1'b0;
+          i4_lvl_seen <= 1'b0;
+          intra_state <= INTRA_I4_TRANSFORM;
+        end
+
+        INTRA_I4_TRANSFORM: begin
+          if (tq.in_ready) begin
+            tq_i4_valid <= 1'b0;
+            intra_state <= INTRA_I4_WAIT;
+          end
+        end
+
+        // The block's levels and reconstruction, then the next block
+        INTRA_I4_WAIT: begin
+          if (tq.lvl_valid) begin
+            i4_lvl_seen <= 1'b1;
+          end
+          if (tq.rec_valid) begin
+            i4_rec_seen <= 1'b1;
+          end
+          if (i4_rec_seen && i4_lvl_seen) begin
+            if (i4_block == 4'd15) begin
+              intra_state  <= INTRA_DONE;
+              i4_evaluated <= 1'b1;
+            end else begin
+              intra_state <= INTRA_I4_REQUEST;
+              i4_block <= i4_block + 4'd1;
+              i4_request_mode <= '0;
+              i4_rx_mode <= '0;
+              i4_satd_count <= '0;
+              i4_best_found <= 1'b0;
+            end
+          end
+        end
+
+        INTRA_DONE: begin
+          if (state == STATE_DONE) begin
+            intra_state <= INTRA_IDLE;
+          end
+        end
+
+        default: intra_state <= INTRA_IDLE;
+      endcase
+
+      // I16x16 rows come back in request order
+      if ((intra_state == INTRA_I16 || intra_state == INTRA_I16_WAIT) && intra.pred_valid) begin
+        if (intra.pred_row == '0) begin
+          i16_avail[i16_rx_mode] <= intra.pred_avail;
+        end
+        if (intra.pred_last) begin
+          i16_rx_mode <= i16_rx_mode + 2'd1;
+        end
+      end
+      if (satd2_valid && satd2_tag < TAG_W'(4)) begin
+        i16_blocks[satd2_tag[1:0]] <= i16_blocks[satd2_tag[1:0]] + 5'd1;
+        i16_satd[satd2_tag[1:0]]   <= i16_satd[satd2_tag[1:0]] + SATD_SUM_W'(satd2);
+      end
+    end
+  end
+
+  // Best I16x16 mode, lowest SATD, ties to the lower mode
+  always_comb begin
+    i16_mode = I16_DC;
+    i16_cost = COST_W'(i16_satd[I16_DC]);
+    for (int mode = 3; mode >= 0; mode--) begin
+      if (i16_eval[mode] && i16_avail[mode] && COST_W'(i16_satd[mode]) <= i16_cost) begin
+        i16_mode = 2'(mode);
+        i16_cost = COST_W'(i16_satd[mode]);
+      end
+    end
+    i16_cost = i16_cost + COST_W'(lambda) * COST_W'(4) + penalty;
+  end
+
+  // Choice in tie order
+  always_ff @(posedge clk) begin
+    if (state == STATE_CHOOSE) begin
+      winner_e choice;
+      logic [COST_W-1:0] cost;
+      logic found;
+      choice = WIN_I16;
+      cost   = '0;
+      found  = 1'b0;
+      for (int index = 0; index < CANDIDATES; index++) begin
+        if (cand_eval[index] && (!found || cand_cost[index] < cost)) begin
+          found  = 1'b1;
+          cost   = cand_cost[index];
+          choice = winner_e'(index);
+        end
+      end
+      if (!found || i16_cost < cost) begin
+        found  = 1'b1;
+        cost   = i16_cost;
+        choice = WIN_I16;
+      end
+      if (i4_evaluated && i4_total + penalty < cost) begin
+        cost   = i4_total + penalty;
+        choice = WIN_I4;
+      end
+      winner <= choice;
+      best_cost <= cost;
+      best_mv <= (choice <= WIN_EXTERNAL) ? cand_mv[2'(choice)] : '0;
+    end
+  end
+
+  // Chroma mode of an intra winner: each mode's eight rows on the first SATD unit
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame.start || state == STATE_CHOOSE) begin
+      chroma_issue_mode <= '0;
+      chroma_issue_done <= 1'b0;
+      chroma_rx_mode <= '0;
+      chroma_avail <= '0;
+      chroma_blocks <= '0;
+      chroma_satd <= '0;
+      chroma_done_modes <= '0;
+    end else begin
+      if (chroma_requesting && intra.req_ready) begin
+        chroma_issue_mode <= chroma_issue_mode + 2'd1;
+        if (chroma_issue_mode == 2'd3) begin
+          chroma_issue_done <= 1'b1;
+        end
+      end
+      if (state == STATE_CHROMA && intra.pred_valid) begin
+        if (intra.pred_row == '0) begin
+          chroma_avail[chroma_rx_mode] <= intra.pred_avail;
+        end
+        if (intra.pred_last) begin
+          chroma_rx_mode <= chroma_rx_mode + 2'd1;
+        end
+      end
+      if (satd1_valid && satd1_tag >= TAG_W'(TAG_CHROMA) && satd1_tag < TAG_W'(TAG_CHROMA + 4)) begin
+        chroma_blocks[satd1_tag[1:0]] <= chroma_blocks[satd1_tag[1:0]] + 4'd1;
+        chroma_satd[satd1_tag[1:0]]   <= chroma_satd[satd1_tag[1:0]] + SATD_SUM_W'(satd1);
+        if (chroma_blocks[satd1_tag[1:0]] == 4'd7) begin
+          chroma_done_modes[satd1_tag[1:0]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [SATD_SUM_W-1:0] best;
+    chroma_mode = CHROMA_DC;
+    best = chroma_satd[CHROMA_DC];
+    for (int mode = 3; mode >= 0; mode--) begin
+      if (chroma_avail[mode] && chroma_satd[mode] <= best) begin
+        chroma_mode = 2'(mode);
+        best = chroma_satd[mode];
+      end
+    end
+  end
+
+  // Final pass: the winner's predictions, then its blocks through the transform
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame.start) begin
+      final_state <= FINAL_IDLE;
+      luma_requested <= 1'b0;
+      chroma_requested <= 1'b0;
+      luma_pred_done <= 1'b0;
+      chroma_pred_done <= 1'b0;
+      send_block <= '0;
+      luma_sent <= 1'b0;
+      chroma_sent <= 1'b0;
+      rec_luma_last <= 1'b0;
+      rec_chroma_last <= 1'b0;
+    end else begin
+      case (final_state)
+        FINAL_IDLE: begin
+          if (state == STATE_FINAL) begin
+            final_state <= FINAL_PREDICT;
+            luma_requested <= (winner == WIN_I4);
+            chroma_requested <= 1'b0;
+            luma_pred_done <= (winner == WIN_I4);
+            chroma_pred_done <= 1'b0;
+            luma_sent <= (winner == WIN_I4);
+            chroma_sent <= 1'b0;
+            rec_luma_last <= (winner == WIN_I4);
+            rec_chroma_last <= 1'b0;
+            send_block <= (winner == WIN_I4) ? 5'd16 : 5'd0;
+          end
+        end
+        FINAL_PREDICT: begin
+          if ((final_mc && mc.cmd_valid && mc.cmd_ready) ||
+              ((final_intra_luma || final_intra_chroma) && intra.req_ready)) begin
+            if (!luma_requested) begin
+              luma_requested <= 1'b1;
+            end else begin
+              chroma_requested <= 1'b1;
+              final_state <= FINAL_LUMA;
+            end
+          end
+        end
+        FINAL_LUMA: begin
+          if (luma_sent) begin
+            final_state <= FINAL_CHROMA;
+          end
+        end
+        FINAL_CHROMA: begin
+          if (chroma_sent) begin
+            final_state <= FINAL_WAIT;
+          end
+        end
+        FINAL_WAIT: begin
+          if (rec_luma_last && rec_chroma_last) begin
+            final_state <= FINAL_DONE;
+          end
+        end
+        FINAL_DONE: begin
+          if (state == STATE_DONE) begin
+            final_state <= FINAL_IDLE;
+          end
+        end
+        default: final_state <= FINAL_IDLE;
+      endcase
+
+      // Predictions land in the buffers
+      if (state == STATE_FINAL && (mc.pred_valid || intra.pred_valid)) begin
+        if (mc.pred_valid) begin
+          if (!luma_pred_done) begin
+            if (mc.pred_last) begin
+              luma_pred_done <= 1'b1;
+            end
+          end else if (mc.pred_last) begin
+            chroma_pred_done <= 1'b1;
+          end
+        end else begin
+          if (!luma_pred_done) begin
+            if (intra.pred_last) begin
+              luma_pred_done <= 1'b1;
+            end
+          end else if (intra.pred_last) begin
+            chroma_pred_done <= 1'b1;
+          end
+        end
+      end
+
+      // Blocks to the transform
+      if (tq_final_valid && tq.in_ready) begin
+        send_block <= send_block + 5'd1;
+        if (send_block == 5'd15) begin
+          luma_sent <= 1'b1;
+        end
+        if (send_block == 5'd23) begin
+          chroma_sent <= 1'b1;
+        end
+      end
+      if (state == STATE_FINAL && tq.rec_valid && tq.rec_last) begin
+        if (tq.rec_block == 5'd15) begin
+          rec_luma_last <= 1'b1;
+        end else begin
+          rec_chroma_last <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == STATE_FINAL) begin
+      if (mc.pred_valid) begin
+        if (!luma_pred_done) begin
+          pred_luma[mc.pred_row] <= mc.pred_data;
+        end else begin
+          pred_chroma[mc.pred_row[2:0]] <= mc.pred_data;
+        end
+      end else if (intra.pred_valid) begin
+        if (!luma_pred_done) begin
+          pred_luma[intra.pred_row] <= intra.pred_data;
+        end else begin
+          pred_chroma[intra.pred_row[2:0]] <= intra.pred_data;
+        end
+      end
+    end
+  end
+
+  // Transform inputs: one I4x4 block, or the final pass's luma then chroma blocks
+  assign tq_final_valid = (final_state == FINAL_LUMA && luma_pred_done && !luma_sent) ||
+      (final_state == FINAL_CHROMA && chroma_pred_done && !chroma_sent);
+  assign tq_final_kind = (winner <= WIN_EXTERNAL) ?
+      ((send_block < 5'd16) ? TQ_INTER_LUMA : TQ_INTER_CHROMA) :
+      ((send_block < 5'd16) ? TQ_I16_LUMA : TQ_INTRA_CHROMA);
+
+  always_comb begin
+    logic [1:0] x;
+    logic [1:0] y;
+    logic [1:0] chroma_block;
+    logic component;
+    chroma_block = '0;
+    component = 1'b0;
+    tq.in_valid = tq_i4_valid || tq_final_valid;
+    tq.in_qp = qp;
+    tq.in_residual = '0;
+    tq.in_pred = '0;
+    if (tq_i4_valid) begin
+      x = block_x(i4_block);
+      y = block_y(i4_block);
+      tq.in_kind = TQ_I4;
+      tq.in_block = {1'b0, i4_block};
+      tq.in_last = 1'b1;
+      tq.in_pred = i4_preds[i4_best_mode];
+      for (int row = 0; row < 4; row++) begin
+        for (int column = 0; column < 4; column++) begin
+          tq.in_residual[4*row+column] =
+              9'({1'b0, source_luma[4*y+2'(row)][4*x+2'(column)]}) -
+              9'({1'b0, i4_preds[i4_best_mode][4*row+column]});
+        end
+      end
+    end else begin
+      tq.in_kind  = tq_final_kind;
+      tq.in_block = send_block;
+      tq.in_last  = (send_block == 5'd15) || (send_block == 5'd23);
+      if (send_block < 5'd16) begin
+        x = block_x(send_block[3:0]);
+        y = block_y(send_block[3:0]);
+        for (int row = 0; row < 4; row++) begin
+          for (int column = 0; column < 4; column++) begin
+            tq.in_pred[4*row+column] = pred_luma[4*y+2'(row)][4*x+2'(column)];
+            tq.in_residual[4*row+column] =
+                9'({1'b0, source_luma[4*y+2'(row)][4*x+2'(column)]}) -
+                9'({1'b0, pred_luma[4*y+2'(row)][4*x+2'(column)]});
+          end
+        end
+      end else begin
+        chroma_block = send_block[1:0];
+        component = send_block[2];
+        x = {1'b0, chroma_block[0]};
+        y = {1'b0, chroma_block[1]};
+        for (int row = 0; row < 4; row++) begin
+          for (int column = 0; column < 4; column++) begin
+            tq.in_pred[4*row+column] = pred_chroma[4*y[0]+2'(row)][2*(4*x[0]+2'(column))+component];
+            tq.in_residual[4*row+column] =
+                9'({1'b0, source_chroma[4*y[0]+2'(row)][2*(4*x[0]+2'(column))+component]}) -
+                9'({1'b0, pred_chroma[4*y[0]+2'(row)][2*(4*x[0]+2'(column))+component]});
+          end
+        end
+      end
+    end
+  end
+
+  // Reconstructed blocks: the I4x4 loop's go to intra prediction too
+  assign intra.blk_valid = (intra_state == INTRA_I4_WAIT) && tq.rec_valid;
+  assign intra.blk_index = tq.rec_block[3:0];
+  assign intra.blk_data  = tq.rec_data;
+
+  always_ff @(posedge clk) begin
+    if (tq.rec_valid) begin
+      if (tq.rec_block < 5'd16) begin
+        for (int row = 0; row < 4; row++) begin
+          for (int column = 0; column < 4; column++) begin
+            rec_luma[4*block_y(tq.rec_block[3:0])+2'(row)][4*block_x(tq.rec_block[3:0])+2'(column)]
+                <= tq.rec_data[4*row+column];
+          end
+        end
+      end else begin
+        for (int row = 0; row < 4; row++) begin
+          for (int column = 0; column < 4; column++) begin
+            rec_chroma[4*tq.rec_block[1]+2'(row)][2*(4*tq.rec_block[0]+2'(column))+tq.rec_block[2]]
+                <= tq.rec_data[4*row+column];
+          end
+        end
+      end
+    end
+  end
+
+  // Levels to the coefficient buffer, counts and the bit bounds
+  always_ff @(posedge clk) begin
+    if (tq.lvl_valid) begin
+      if (tq.lvl_row >= 5'(COEF_ROW_LUMA) && tq.lvl_row < 5'(COEF_ROW_LUMA_DC)) begin
+        luma_counts[4'(tq.lvl_row-5'(COEF_ROW_LUMA))] <= tq.lvl_count;
+      end else if (tq.lvl_row == 5'(COEF_ROW_LUMA_DC)) begin
+        luma_dc_count <= tq.lvl_count;
+      end else if (tq.lvl_row < 5'(COEF_ROW_CHROMA_DC)) begin
+        chroma_counts[3'(tq.lvl_row-5'(COEF_ROW_CB))] <= tq.lvl_count;
+      end else begin
+        chroma_dc_count <= tq.lvl_count;
+      end
+    end
+    if (state == STATE_SETUP) begin
+      luma_dc_count <= '0;
+    end
+  end
+
+  assign bound_clear = (state == STATE_SETUP);
+
+  sqb_enc_bitbound u_bound_i4 (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (bound_clear),
+      .in_valid    (tq.lvl_valid && intra_state == INTRA_I4_WAIT),
+      .in_levels   (tq.lvl_data),
+      .in_chroma_dc(1'b0),
+      .total       (bound_i4)
+  );
+
+  sqb_enc_bitbound u_bound_final (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (bound_clear),
+      .in_valid    (tq.lvl_valid && state == STATE_FINAL),
+      .in_levels   (tq.lvl_data),
+      .in_chroma_dc(tq.lvl_row == 5'(COEF_ROW_CHROMA_DC)),
+      .total       (bound_final)
+  );
+
+  // Kind, coded block pattern and the I_PCM fallback
+  logic pcm_next;
+  logic all_zero;
+  logic [3:0] luma_cbp;
+  logic [1:0] chroma_cbp;
+
+  always_comb begin
+    logic [16:0] bound;
+    for (int group = 0; group < 4; group++) begin
+      luma_cbp[group] = (luma_counts[4*group] != '0) || (luma_counts[4*group+1] != '0) ||
+          (luma_counts[4*group+2] != '0) || (luma_counts[4*group+3] != '0);
+    end
+    if (chroma_counts != '0) begin
+      chroma_cbp = 2'd2;
+    end else if (chroma_dc_count != '0) begin
+      chroma_cbp = 2'd1;
+    end else begin
+      chroma_cbp = 2'd0;
+    end
+    all_zero = (luma_cbp == '0) && (chroma_cbp == '0) && (luma_dc_count == '0);
+    bound = 17'(HEADER_BITS) + 17'(bound_final) + ((winner == WIN_I4) ? 17'(bound_i4) : '0);
+    pcm_next = (bound > 17'(MB_BIT_LIMIT)) &&
+        !((winner <= WIN_EXTERNAL) && all_zero && best_mv == mv_skip);
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == STATE_BOUND && bound_wait == 4'd6) begin
+      pcm <= pcm_next;
+      if (pcm_next) begin
+        kind <= KIND_PCM;
+      end else if (winner == WIN_I4) begin
+        kind <= KIND_I4X4;
+      end else if (winner == WIN_I16) begin
+        kind <= KIND_I16;
+      end else if (all_zero && best_mv == mv_skip) begin
+        kind <= KIND_SKIP;
+      end else begin
+        kind <= KIND_INTER;
+      end
+      cbp <= {chroma_cbp, (winner == WIN_I16) ? {4{|luma_cbp}} : luma_cbp};
+    end
+  end
+
+  // Header row
+  always_comb begin
+    header = '0;
+    header.kind = kind;
+    header.i16_mode = i16_mode;
+    header.chroma_mode = chroma_mode;
+    for (int index = 0; index < 16; index++) begin
+      header.prev_i4_flag[index] = (i4_modes[index] == i4_pred_modes[index]);
+      header.rem_i4_mode[index] = (i4_modes[index] < i4_pred_modes[index]) ?
+          3'(i4_modes[index]) : 3'(i4_modes[index] - 4'd1);
+    end
+    header.mvd.x = best_mv.x - mvp.x;
+    header.mvd.y = best_mv.y - mvp.y;
+    header.cbp = cbp;
+    header.qp = qp;
+    header.luma_counts = luma_counts;
+    header.chroma_counts = chroma_counts;
+    header.addr = pos.addr;
+    header.first_in_slice = pos.first_in_slice;
+    header.last_in_slice = pos.last_in_slice;
+    header.last_in_frame = pos.last_in_frame;
+    header.avail_a = pos.avail_a;
+    header.avail_b = pos.avail_b;
+  end
+
+  // Coefficient buffer writes: transform levels, PCM samples, the header, then the commit
+  always_comb begin
+    coef.wr_valid = tq.lvl_valid;
+    coef.wr_row   = tq.lvl_row;
+    coef.wr_data  = tq.lvl_data;
+    coef.commit   = (state == STATE_COMMIT);
+    if (state == STATE_WRITE) begin
+      coef.wr_valid = 1'b1;
+      coef.wr_row   = write_row;
+      if (write_row == '0) begin
+        coef.wr_data = header;
+      end else if (write_row <= 5'd8) begin
+        coef.wr_data = {
+          source_luma[{write_row[2:0]-3'd1, 1'b1}], source_luma[{write_row[2:0]-3'd1, 1'b0}]
+        };
+      end else begin
+        for (int pair = 0; pair < 32; pair++) begin
+          coef.wr_data[pair*SAMPLE_W+:SAMPLE_W] =
+              source_chroma[(write_row[0] ? 0 : 4)+pair/8][2*(pair%8)+((write_row>=5'd11)?1:0)];
+        end
+      end
+    end
+  end
+
+  // Reconstruction rows, the source for I_PCM
+  assign rec.wr_valid = (state == STATE_REC) && (rec_row != '0 || rec.space);
+  assign rec.wr_chroma = (rec_row >= 5'(ROWS));
+  assign rec.wr_row = (rec_row >= 5'(ROWS)) ? 4'(rec_row - 5'(ROWS)) : rec_row[3:0];
+  assign rec.wr_mx = pos.mx;
+  assign rec.wr_data = (rec_row >= 5'(ROWS)) ?
+      (pcm ? source_chroma[3'(rec_row - 5'(ROWS))] : rec_chroma[3'(rec_row - 5'(ROWS))]) :
+      (pcm ? source_luma[rec_row[3:0]] : rec_luma[rec_row[3:0]]);
+  assign rec.commit = (state == STATE_DONE);
+
+  // Line store and neighbours
+  assign intra.commit_valid = (state == STATE_DONE);
+  assign intra.commit_kind = kind;
+  assign intra.commit_mv = (kind == KIND_INTER || kind == KIND_SKIP) ? best_mv : '0;
+  assign intra.commit_modes = (kind == KIND_I4X4) ? i4_modes : {16{I4_DC}};
+
+  assign unused_fields = ^{pos.avail_c, pos.avail_d, side_rec.reserved, blocks1_column,
+                           blocks2_column};
+
+  // Results
+  assign stat.mb_valid = (state == STATE_DONE);
+  assign stat.mb_kind = kind;
+  assign stat.mb_cost = best_cost;
+  assign mb.done = (state == STATE_DONE);
+endmodule

@@ -696,3 +696,586 @@ change of ``CHROMA_QP_OFFSET`` a new PPS (or one PPS per offset, named by
 Constrained Baseline profile for every QP and every content: no
 ``level_prefix`` above 15, and at most 3,200 bits of ``macroblock_layer()``
 per MB.
+
+Coding
+------
+
+This section gives every rule that decides the bytes of the stream and the
+samples of the reconstruction. Clause and table numbers refer to the
+standard.
+
+Notation
+~~~~~~~~
+
+All arithmetic is on integers. ``>>`` is an arithmetic shift, so it rounds
+towards minus infinity on negative values. For a non-negative a, ``a / 6``
+and ``a % 6`` are the integer quotient and remainder. ``Clip1(x)`` is x
+limited to 0 to 255, ``clip(x, lo, hi)`` limits x to lo to hi, ``sign(x)``
+is -1, 0 or 1, and ``median(a, b, c) = a + b + c - min(a, b, c) - max(a,
+b, c)``.
+
+A 4x4 block is a matrix ``X[y][x]`` with row y and column x. Within an MB,
+luma samples have x and y from 0 to 15 and chroma samples of each component
+from 0 to 7. The sixteen luma 4x4 blocks are numbered by
+``luma4x4BlkIdx`` in the standard's order (clause 6.4.3), which visits the
+8x8 quadrants in raster order and the 4x4 blocks inside each quadrant in
+raster order. The table gives the index of the block whose top-left
+sample is at (``4 * bx``, ``4 * by``):
+
+.. table:: luma4x4BlkIdx by position
+
+   ======  ======  ======  ======  ======
+   by      bx = 0  bx = 1  bx = 2  bx = 3
+   ======  ======  ======  ======  ======
+   0       0       1       4       5
+   1       2       3       6       7
+   2       8       9       12      13
+   3       10      11      14      15
+   ======  ======  ======  ======  ======
+
+The four chroma 4x4 blocks of a component are numbered 0 to 3 in raster
+order, block k at (``4 * (k % 2)``, ``4 * (k / 2)``).
+
+``ue(v)`` codes a value ``k >= 0`` in ``2 * floor(log2(k + 1)) + 1`` bits:
+``floor(log2(k + 1))`` zero bits and then ``k + 1`` in binary. ``se(v)``
+codes v as ``ue`` of ``2v - 1`` for v above 0 and ``-2v`` otherwise, so
+``se_bits(v) = 2 * floor(log2(k + 1)) + 1`` with that k. ``u(n)`` is n bits,
+most significant first.
+
+Neighbours
+~~~~~~~~~~
+
+The neighbours of MB (mx, my) are A (mx - 1, my), B (mx, my - 1), C
+(mx + 1, my - 1) and D (mx - 1, my - 1). A neighbour is available when it
+lies inside the frame and in the same slice. Because slices are whole MB
+rows, A is available when mx > 0, B when my is not the first row of the
+slice, C when B is available and mx < ``MB_COLUMNS - 1``, and D when A and B
+are available. Every sample, vector, mode and count that a rule takes from a
+neighbour is the neighbour's final coded value: the reconstruction that the
+block writes to REC, the vector of its coded type, and so on. Inter and
+I_PCM neighbours are usable for intra prediction, because
+``constrained_intra_pred_flag`` is 0.
+
+Macroblock QP
+~~~~~~~~~~~~~
+
+Each MB has its own ``QP_MB = clip(QP + qp_offset, 0, 51)``, with the
+side-information ``qp_offset`` (0 without side information). Mode decision,
+lambda, quantization and dequantization use ``QP_MB``. The slice QP is
+``QP``.
+
+``QP_pred`` is the QP of the previous MB of the slice in coding order, and
+the slice QP for its first MB. An MB carries ``mb_qp_delta`` when it is
+I16x16 or its ``coded_block_pattern`` is not 0, and then
+``mb_qp_delta = ((QP_MB - QP_pred + 26) mod 52) - 26``, which lies in -26
+to 25, and the MB's QP is ``QP_MB``. Every other MB (P_Skip, I_PCM, and
+I4x4 or P_L0_16x16 with ``coded_block_pattern`` 0) has the QP
+``QP_pred``. Its levels are all 0 or absent, so its reconstruction does not
+depend on its QP.
+
+The chroma QP ``QPc`` is found from ``qPI = clip(QP_MB + CHROMA_QP_OFFSET,
+0, 51)`` by Table 8-15. It equals qPI below 30, and above:
+
+.. table:: Chroma QP (Table 8-15)
+
+   ====  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
+   qPI   30  31  32  33  34  35  36  37  38  39  40  41  42  43  44  45  46  47  48  49  50  51
+   QPc   29  30  31  32  32  33  34  34  35  35  36  36  37  37  37  38  38  38  39  39  39  39
+   ====  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
+
+Costs
+~~~~~
+
+The cost of a candidate is ``J = D + lambda * R``, a distortion plus a rate
+estimate. lambda is a constant table indexed by ``QP_MB``,
+``lambda[q] = max(1, floor(0.5 + sqrt(0.85 * 2^((q - 12) / 3))))``, with
+the division taken exactly:
+
+.. table:: lambda by QP (row plus column)
+
+   ====  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
+   QP    0   1   2   3   4   5   6   7   8   9
+   ====  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
+   0     1   1   1   1   1   1   1   1   1   1
+   10    1   1   1   1   1   1   1   2   2   2
+   20    2   3   3   3   4   4   5   5   6   7
+   30    7   8   9   10  12  13  15  17  19  21
+   40    23  26  30  33  37  42  47  53  59  66
+   50    74  83
+   ====  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
+
+The distortion is a Hadamard SATD of the source minus the prediction. For a
+4x4 difference block d,
+
+``SATD4(d) = (sum of |(H d H)[y][x]| over the 16 positions + 1) >> 1``
+
+with the unnormalized Hadamard matrix H, whose rows are (1, 1, 1, 1),
+(1, 1, -1, -1), (1, -1, -1, 1) and (1, -1, 1, -1). H is symmetric. ``SATD16``
+of a 16x16 block is the sum of the SATD4 of its sixteen 4x4 blocks. The
+chroma SATD of an MB is the sum of the SATD4 of the four Cb and the four Cr
+4x4 blocks.
+
+Intra candidates
+~~~~~~~~~~~~~~~~
+
+**I16x16.** The four modes and the neighbours that each needs are vertical
+(0, B), horizontal (1, A), DC (2, none) and plane (3, A, B and D). With
+``MODE_ENABLE`` bit 2 clear only DC is evaluated, and otherwise every mode
+whose neighbours are available. The predictions are given in `I16x16
+prediction`_.
+
+``J(I16x16) = min over the evaluated modes m of SATD16(pred_m) + 4 * lambda``
+
+Ties go to the lower mode number, and the chosen mode is the MB's
+``Intra16x16PredMode``.
+
+**I4x4.** I4x4 is evaluated in I and IDR frames when ``MODE_ENABLE`` bit 0
+is set and in P frames when bit 1 is set. The sixteen blocks are chosen one
+after another in ``luma4x4BlkIdx`` order. For each block, every mode whose
+samples are available (see `I4x4 prediction`_) is evaluated with
+
+``J4 = SATD4(source - pred_m) + lambda * (m == predicted ? 1 : 4)``
+
+where predicted is the block's predicted mode (see `I4x4 modes`_). The mode
+of lowest J4 wins, ties to the lower mode number. The winning block is then
+transformed, quantized with intra rounding, dequantized, inverse transformed
+and reconstructed (see `Transform and quantization`_), and the later blocks
+of the MB predict from this reconstruction and take this mode as their
+neighbour's. ``J(I4x4)`` is the sum of the sixteen J4. The levels and the
+reconstruction of the loop are kept and become the MB's if I4x4 wins.
+
+In P frames ``INTRA_PENALTY`` is added to ``J(I16x16)`` and to ``J(I4x4)``.
+
+**Chroma.** For every MB that ends up intra (I16x16 or I4x4), one chroma
+mode is chosen among DC (0, none), horizontal (1, A), vertical (2, B) and
+plane (3, A, B and D), evaluating every mode whose neighbours are
+available. The mode of lowest chroma SATD wins, ties to the lower mode
+number. The chroma SATD is not part of J.
+
+Inter candidates
+~~~~~~~~~~~~~~~~
+
+Inter candidates are evaluated in P frames for every MB without force intra.
+They are, in this order:
+
+1. the P_Skip vector (see `Vector prediction`_),
+2. the zero vector,
+3. the external candidate, when ``SIDE_ENABLE`` is set, the record's
+   candidate flag is set and ``MODE_ENABLE`` bit 3 is set.
+
+A candidate equal to an earlier one is not evaluated again. A candidate
+whose x lies outside -128 to 127 or y outside -96 to 95 is not evaluated
+and adds 1 to ``PERF_DROPPED``. Only the external candidate can fall
+outside, because every coded vector lies within that reach. For each
+evaluated vector mv,
+
+``J = SATD16(source - pred(mv)) + lambda * (se_bits(mv_x - mvp_x) + se_bits(mv_y - mvp_y) + 1)``
+
+where pred(mv) is the luma prediction of `Interpolation`_ and mvp the
+predicted vector.
+
+Choice and final pass
+~~~~~~~~~~~~~~~~~~~~~
+
+The candidate of lowest J wins. Ties go to the earlier in the order P_Skip
+vector, zero vector, external candidate, I16x16, I4x4. I and IDR frames, and
+MBs with force intra, evaluate only the intra candidates, and I16x16 DC is
+always among them. The J of the winner is added to ``DONE_COST``.
+
+The winner is then coded:
+
+* An inter winner with vector mv: its luma and chroma residuals are
+  transformed and quantized with inter rounding. The MB is P_Skip when mv
+  equals the P_Skip vector and every level of the MB (luma, chroma DC and
+  chroma AC) is 0, and P_L0_16x16 otherwise. A P_Skip MB is reconstructed
+  from its prediction alone.
+* An I16x16 winner: its luma with the chosen mode and its chroma with the
+  chosen chroma mode are transformed and quantized with intra rounding.
+* An I4x4 winner: its luma levels and reconstruction are those of the loop.
+  Its chroma is transformed and quantized with intra rounding.
+
+Finally every MB other than P_Skip is tested against the bit bound (see `Bit
+bound and I_PCM`_) and coded I_PCM when the bound exceeds 3,200 bits.
+
+Vector prediction
+~~~~~~~~~~~~~~~~~
+
+The block codes one reference (``refIdx`` 0) and one 16x16 partition per
+inter MB, so only the rules of clauses 8.4.1.1 and 8.4.1.3 for a 16x16
+partition apply. Each neighbour N of A, B, C and D has a reference index
+``refN`` and a vector ``mvN``:
+
+* not available: ``refN = -1``, ``mvN = (0, 0)``, and N counts as not
+  available;
+* intra (I4x4, I16x16, I_PCM): ``refN = -1``, ``mvN = (0, 0)``, and N
+  counts as available;
+* P_L0_16x16 or P_Skip: ``refN = 0`` and its vector.
+
+When C is not available, D takes its place, so C's values become D's and C
+counts as available when D is.
+
+**Predicted vector.** If B and C (after the replacement) are both not
+available and A is available, B and C take A's values. Then, if exactly one
+of ``refA``, ``refB`` and ``refC`` is 0, ``mvp`` is that neighbour's vector.
+Otherwise ``mvp`` is the component-wise median of ``mvA``, ``mvB`` and
+``mvC``.
+
+**P_Skip vector.** The P_Skip vector is (0, 0) when A or B is not
+available, or when ``refA = 0`` and ``mvA = (0, 0)``, or when ``refB = 0``
+and ``mvB = (0, 0)``. Otherwise it is ``mvp``.
+
+A P_L0_16x16 MB codes ``mvd = mv - mvp``. A P_Skip MB has ``refIdx`` 0 and
+the P_Skip vector. Neighbour D of MB (mx, my) is the MB (mx - 1, my - 1)
+as coded, although the line store's column mx - 1 already holds MB
+(mx - 1, my) when MB (mx, my) starts.
+
+Interpolation
+~~~~~~~~~~~~~
+
+A vector (``mv_x``, ``mv_y``) is in quarter luma samples. The luma
+prediction of sample (x, y) of the MB at (``16 * mx``, ``16 * my``) follows
+clause 8.4.2.2.1. With ``xi = 16 * mx + x + (mv_x >> 2)``,
+``yi = 16 * my + y + (mv_y >> 2)``, ``fx = mv_x & 3`` and ``fy = mv_y & 3``,
+let ``R(u, v)`` be the REF luma sample at column ``clip(u, 0, 16 *
+MB_COLUMNS - 1)`` and row ``clip(v, 0, 16 * MB_ROWS - 1)``, and with the
+six taps (1, -5, 20, 20, -5, 1):
+
+* ``b1(u, v) = R(u-2, v) - 5 R(u-1, v) + 20 R(u, v) + 20 R(u+1, v) - 5 R(u+2, v) + R(u+3, v)``
+* ``h1(u, v) = R(u, v-2) - 5 R(u, v-1) + 20 R(u, v) + 20 R(u, v+1) - 5 R(u, v+2) + R(u, v+3)``
+* ``j1(u, v) = b1(u, v-2) - 5 b1(u, v-1) + 20 b1(u, v) + 20 b1(u, v+1) - 5 b1(u, v+2) + b1(u, v+3)``
+* ``B(u, v) = Clip1((b1(u, v) + 16) >> 5)``, ``Hf(u, v) = Clip1((h1(u, v) + 16) >> 5)``,
+  ``J(u, v) = Clip1((j1(u, v) + 512) >> 10)``
+
+The standard's sample names at (xi, yi) are then ``G = R(xi, yi)``,
+``b = B(xi, yi)``, ``h = Hf(xi, yi)``, ``j = J(xi, yi)``,
+``m = Hf(xi+1, yi)``, ``s = B(xi, yi+1)``, ``H = R(xi+1, yi)`` and
+``M = R(xi, yi+1)``, and the prediction is:
+
+.. table:: Luma sample by fraction (Table 8-12)
+
+   ====  =================  =================  =================  =================
+   fx    fy = 0             fy = 1             fy = 2             fy = 3
+   ====  =================  =================  =================  =================
+   0     G                  (G + h + 1) >> 1   h                  (M + h + 1) >> 1
+   1     (G + b + 1) >> 1   (b + h + 1) >> 1   (h + j + 1) >> 1   (h + s + 1) >> 1
+   2     b                  (b + j + 1) >> 1   j                  (j + s + 1) >> 1
+   3     (H + b + 1) >> 1   (b + m + 1) >> 1   (j + m + 1) >> 1   (m + s + 1) >> 1
+   ====  =================  =================  =================  =================
+
+These are the standard's a, c, d, n, e, f, g, i, k, p, q and r. Note that
+``j1`` is formed from the unrounded and unclipped ``b1`` values.
+
+Chroma follows clause 8.4.2.2.2 with the same vector in eighth chroma
+samples. For chroma sample (x, y) of a component, with ``xc = 8 * mx + x +
+(mv_x >> 3)``, ``yc = 8 * my + y + (mv_y >> 3)``, ``fx = mv_x & 7`` and
+``fy = mv_y & 7``, and ``S(u, v)`` the REF sample of that component at
+column ``clip(u, 0, 8 * MB_COLUMNS - 1)`` and row ``clip(v, 0, 8 * MB_ROWS -
+1)``:
+
+``pred = ((8 - fx)(8 - fy) S(xc, yc) + fx (8 - fy) S(xc+1, yc) + (8 - fx) fy S(xc, yc+1) + fx fy S(xc+1, yc+1) + 32) >> 6``
+
+I16x16 prediction
+~~~~~~~~~~~~~~~~~
+
+The prediction uses the reconstructed samples ``p[x, -1]`` (x 0 to 15) of
+the bottom row of B, ``p[-1, y]`` (y 0 to 15) of the right column of A, and
+``p[-1, -1]`` of D (clause 8.3.3).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Mode
+     - pred[x, y]
+   * - 0 vertical
+     - ``p[x, -1]``
+   * - 1 horizontal
+     - ``p[-1, y]``
+   * - 2 DC
+     - With A and B: ``(sum of p[x', -1] + sum of p[-1, y'] + 16) >> 5``.
+       With A alone: ``(sum of p[-1, y'] + 8) >> 4``. With B alone:
+       ``(sum of p[x', -1] + 8) >> 4``. With neither: 128. Sums over 0 to
+       15.
+   * - 3 plane
+     - ``Clip1((a + b * (x - 7) + c * (y - 7) + 16) >> 5)`` with
+       ``a = 16 * (p[-1, 15] + p[15, -1])``, ``b = (5 * Hs + 32) >> 6``,
+       ``c = (5 * Vs + 32) >> 6``, ``Hs = sum over x' = 0..7 of (x' + 1) *
+       (p[8 + x', -1] - p[6 - x', -1])`` and ``Vs = sum over y' = 0..7 of
+       (y' + 1) * (p[-1, 8 + y'] - p[-1, 6 - y'])``. The terms for x' = 7
+       and y' = 7 use ``p[-1, -1]``.
+
+Chroma prediction
+~~~~~~~~~~~~~~~~~
+
+Each chroma component is predicted alike from its own neighbouring samples
+(clause 8.3.4), with ``p[x, -1]`` and ``p[-1, y]`` for x and y 0 to 7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Mode
+     - pred[x, y]
+   * - 0 DC
+     - Per 4x4 block, see below.
+   * - 1 horizontal
+     - ``p[-1, y]``
+   * - 2 vertical
+     - ``p[x, -1]``
+   * - 3 plane
+     - ``Clip1((a + b * (x - 3) + c * (y - 3) + 16) >> 5)`` with
+       ``a = 16 * (p[-1, 7] + p[7, -1])``, ``b = (34 * Hs + 32) >> 6``,
+       ``c = (34 * Vs + 32) >> 6``, ``Hs = sum over x' = 0..3 of (x' + 1) *
+       (p[4 + x', -1] - p[2 - x', -1])`` and ``Vs = sum over y' = 0..3 of
+       (y' + 1) * (p[-1, 4 + y'] - p[-1, 2 - y'])``. The terms for x' = 3
+       and y' = 3 use ``p[-1, -1]``.
+
+DC prediction is made for each 4x4 block of the component, with T the sum
+of the four samples above the block (``p[x, -1]`` over its columns) and L
+the sum of the four to its left (``p[-1, y]`` over its rows). The block
+takes the first value in its row of the table whose neighbours are
+available, and 128 when none is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Block
+     - First
+     - Second
+     - Third
+   * - 0 (0, 0) and 3 (4, 4)
+     - A and B: ``(T + L + 4) >> 3``
+     - A: ``(L + 2) >> 2``
+     - B: ``(T + 2) >> 2``
+   * - 1 (4, 0)
+     - B: ``(T + 2) >> 2``
+     - A: ``(L + 2) >> 2``
+     -
+   * - 2 (0, 4)
+     - A: ``(L + 2) >> 2``
+     - B: ``(T + 2) >> 2``
+     -
+
+I4x4 prediction
+~~~~~~~~~~~~~~~
+
+A 4x4 block predicts from the reconstructed samples ``p[x, -1]`` (x 0 to 7)
+above it and to its upper right, ``p[-1, y]`` (y 0 to 3) to its left and
+``p[-1, -1]`` above left (clause 8.3.1.2). These samples lie in earlier
+blocks of the same MB or in the MBs A, B, C and D. A sample is available
+when its MB is available and, inside the current MB, when its block comes
+earlier in ``luma4x4BlkIdx`` order. Samples ``p[4..7, -1]`` of blocks 3, 7,
+11, 13 and 15 are never available, and those of block 5 come from C. When
+``p[0..3, -1]`` are available and ``p[4..7, -1]`` are not, the four are
+replaced by copies of ``p[3, -1]``, and they then count as available.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Mode
+     - Needs
+     - pred[x, y]
+   * - 0 vertical
+     - above
+     - ``p[x, -1]``
+   * - 1 horizontal
+     - left
+     - ``p[-1, y]``
+   * - 2 DC
+     - none
+     - With above and left: ``(sum of p[x', -1] + sum of p[-1, y'] + 4)
+       >> 3``. With left alone: ``(sum of p[-1, y'] + 2) >> 2``. With above
+       alone: ``(sum of p[x', -1] + 2) >> 2``. With neither: 128. Sums over
+       0 to 3.
+   * - 3 diagonal down left
+     - above
+     - x = y = 3: ``(p[6, -1] + 3 p[7, -1] + 2) >> 2``. Otherwise
+       ``(p[x+y, -1] + 2 p[x+y+1, -1] + p[x+y+2, -1] + 2) >> 2``.
+   * - 4 diagonal down right
+     - above, left, above left
+     - x > y: ``(p[x-y-2, -1] + 2 p[x-y-1, -1] + p[x-y, -1] + 2) >> 2``.
+       x < y: ``(p[-1, y-x-2] + 2 p[-1, y-x-1] + p[-1, y-x] + 2) >> 2``.
+       x = y: ``(p[0, -1] + 2 p[-1, -1] + p[-1, 0] + 2) >> 2``.
+   * - 5 vertical right
+     - above, left, above left
+     - With ``z = 2x - y``. z = 0, 2, 4, 6: ``(p[x-(y>>1)-1, -1] +
+       p[x-(y>>1), -1] + 1) >> 1``. z = 1, 3, 5: ``(p[x-(y>>1)-2, -1] + 2
+       p[x-(y>>1)-1, -1] + p[x-(y>>1), -1] + 2) >> 2``. z = -1: ``(p[-1, 0]
+       + 2 p[-1, -1] + p[0, -1] + 2) >> 2``. z = -2, -3: ``(p[-1, y-1] + 2
+       p[-1, y-2] + p[-1, y-3] + 2) >> 2``.
+   * - 6 horizontal down
+     - above, left, above left
+     - With ``z = 2y - x``. z = 0, 2, 4, 6: ``(p[-1, y-(x>>1)-1] + p[-1,
+       y-(x>>1)] + 1) >> 1``. z = 1, 3, 5: ``(p[-1, y-(x>>1)-2] + 2 p[-1,
+       y-(x>>1)-1] + p[-1, y-(x>>1)] + 2) >> 2``. z = -1: ``(p[-1, 0] + 2
+       p[-1, -1] + p[0, -1] + 2) >> 2``. z = -2, -3: ``(p[x-1, -1] + 2
+       p[x-2, -1] + p[x-3, -1] + 2) >> 2``.
+   * - 7 vertical left
+     - above
+     - y = 0, 2: ``(p[x+(y>>1), -1] + p[x+(y>>1)+1, -1] + 1) >> 1``. y = 1,
+       3: ``(p[x+(y>>1), -1] + 2 p[x+(y>>1)+1, -1] + p[x+(y>>1)+2, -1] + 2)
+       >> 2``.
+   * - 8 horizontal up
+     - left
+     - With ``z = x + 2y``. z = 0, 2, 4: ``(p[-1, y+(x>>1)] + p[-1,
+       y+(x>>1)+1] + 1) >> 1``. z = 1, 3: ``(p[-1, y+(x>>1)] + 2 p[-1,
+       y+(x>>1)+1] + p[-1, y+(x>>1)+2] + 2) >> 2``. z = 5: ``(p[-1, 2] + 3
+       p[-1, 3] + 2) >> 2``. z above 5: ``p[-1, 3]``.
+
+"Above" means ``p[0..3, -1]``, and modes 3 and 7 also read ``p[4..7, -1]``,
+which are then available or substituted. Mode 2 is always evaluated.
+
+I4x4 modes
+~~~~~~~~~~
+
+The predicted mode of a block follows clause 8.3.1.1. Let blocks A and B be
+the 4x4 blocks to the left of and above it, in this MB or in MB A or B. If
+the MB of block A or of block B is not available, the predicted mode is 2.
+Otherwise each of A and B gives its mode when its MB is I4x4 and 2 when its
+MB is of any other type (I16x16, I_PCM, P_L0_16x16, P_Skip), and the
+predicted mode is the lower of the two. In the stream each block carries
+``prev_intra4x4_pred_mode_flag`` 1 when its mode equals the predicted mode.
+Otherwise the flag is 0 and ``rem_intra4x4_pred_mode`` (3 bits) is the mode
+when it is below the predicted mode and the mode minus 1 when it is above.
+
+Transform and quantization
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The forward side is the usual encoder's, and the inverse side is the
+standard's decoding process with flat scaling matrices (clauses 8.5.6 to
+8.5.12), so the reconstruction equals a decoder's.
+
+**Forward transform.** The residual of a 4x4 block is ``X = source -
+prediction``, and its coefficients are ``W = Cf X Cf^T`` with
+
+``Cf = [[1, 1, 1, 1], [2, 1, -1, -2], [1, -1, -1, 1], [1, -2, 2, -1]]``
+
+A coefficient position ``(y, x)`` of W is of class 0 when y and x are both
+even, class 1 when both are odd and class 2 otherwise.
+
+**Quantization.** With ``qbits = 15 + q / 6``, where q is ``QP_MB`` for luma
+and ``QPc`` for chroma, a coefficient c of class k becomes
+
+``level = sign(c) * min(2063, (|c| * MF[q % 6][k] + floor(2^qbits / R)) >> qbits)``
+
+with R = 3 for intra MBs and R = 6 for inter MBs. In I4x4 and inter luma
+blocks all sixteen coefficients are quantized so. In I16x16 luma and in
+chroma the coefficient ``W[0][0]`` of each 4x4 block goes to a DC transform
+instead, and the other fifteen are the block's AC coefficients.
+
+.. table:: Quantization multiplier MF and dequantization scale v
+
+   ========  =====  =====  =====  ====  ====  ====
+   q % 6     MF 0   MF 1   MF 2   v 0   v 1   v 2
+   ========  =====  =====  =====  ====  ====  ====
+   0         13107  5243   8066   10    16    13
+   1         11916  4660   7490   11    18    14
+   2         10082  4194   6554   13    20    16
+   3         9362   3647   5825   14    23    18
+   4         8192   3355   5243   16    25    20
+   5         7282   2893   4559   18    29    23
+   ========  =====  =====  =====  ====  ====  ====
+
+The columns are the classes 0, 1 and 2, and v is the standard's normAdjust4x4
+(clause 8.5.9).
+
+**I16x16 luma DC.** The sixteen ``W[0][0]`` form the 4x4 matrix ``D[by][bx]``
+by block position. Then ``Y = H D H`` with the Hadamard matrix of `Costs`_,
+each element is halved as ``Y' = sign(Y) * (|Y| >> 1)``, and
+
+``level = sign(Y') * min(2063, (|Y'| * MF[q % 6][0] + floor(2^(qbits + 1) / 3)) >> (qbits + 1))``
+
+**Chroma DC.** For each component, the ``W[0][0]`` of its blocks 0 to 3 form
+``D = [[W0, W1], [W2, W3]]``. Then ``Y = [[1, 1], [1, -1]] D [[1, 1], [1,
+-1]]`` and, with q = ``QPc``,
+
+``level = sign(Y) * min(2063, (|Y| * MF[q % 6][0] + floor(2^(qbits + 1) / R)) >> (qbits + 1))``
+
+**Scan.** The levels of a 4x4 block are listed in zig-zag order (Table
+8-13). Entry i of the list is the coefficient at raster position ``4 * y +
+x``:
+
+.. table:: Zig-zag scan
+
+   ========  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
+   i         0   1   2   3   4   5   6   7   8   9   10  11  12  13  14  15
+   raster    0   1   4   8   5   2   3   6   9   12  13  10  7   11  14  15
+   ========  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
+
+An AC block lists the entries 1 to 15, so its entry k is entry k + 1 of the
+scan. The I16x16 DC block lists ``D`` (by ``by`` and ``bx``) in the same
+zig-zag order. The chroma DC block lists W0, W1, W2 and W3.
+
+**Dequantization.** The scale of a coefficient of class k is
+``LevelScale(m, k) = 16 * v[m][k]``. Levels c of a 4x4 or AC block become,
+with qP the MB's luma or chroma QP and m = qP % 6,
+
+* ``d = (c * LevelScale(m, k)) << (qP / 6 - 4)`` when qP is at least 24,
+* ``d = (c * LevelScale(m, k) + 2^(3 - qP / 6)) >> (4 - qP / 6)``
+  otherwise,
+
+which with flat scaling always equals ``(c * v[m][k]) << (qP / 6)``. The
+I16x16 DC levels, placed in the 4x4 matrix c by the zig-zag scan, give
+``f = H c H`` and then
+
+* ``dcY = (f * LevelScale(m, 0)) << (qP / 6 - 6)`` when qP is at least 36,
+* ``dcY = (f * LevelScale(m, 0) + 2^(5 - qP / 6)) >> (6 - qP / 6)``
+  otherwise.
+
+The chroma DC levels c = [[c0, c1], [c2, c3]] of a component give ``f =
+[[1, 1], [1, -1]] c [[1, 1], [1, -1]]`` and ``dcC = ((f * LevelScale(m, 0))
+<< (qP / 6)) >> 5`` with qP = ``QPc``. ``dcY[by][bx]`` becomes ``d[0][0]``
+of the luma block at (bx, by), and element (i, j) of dcC becomes ``d[0][0]``
+of chroma block ``2i + j``.
+
+**Inverse transform.** Each row of d is transformed, and then each column of
+the result, by the same butterfly. For an input row or column (a0, a1, a2,
+a3):
+
+* ``e0 = a0 + a2``, ``e1 = a0 - a2``, ``e2 = (a1 >> 1) - a3``,
+  ``e3 = a1 + (a3 >> 1)``
+* output ``(e0 + e3, e1 + e2, e1 - e2, e0 - e3)``
+
+With h the result of both passes, the residual is ``r = (h + 32) >> 6`` and
+the reconstruction ``Clip1(prediction + r)``. A block whose levels are all
+0 (and whose DC, for I16x16 and chroma, is 0) has ``r = 0``.
+
+Bit bound and I_PCM
+~~~~~~~~~~~~~~~~~~~
+
+Constrained Baseline allows at most 3,200 bits of ``macroblock_layer()`` per
+MB. After the final pass, the block bounds the bits of every MB that is not
+P_Skip from its levels. The blocks b of the MB are its luma blocks (the
+sixteen 4x4 blocks, or for I16x16 the DC block and the sixteen AC blocks),
+the Cb and Cr DC blocks and the eight chroma AC blocks, whether
+``coded_block_pattern`` codes them or not. For I4x4 the luma levels are
+those kept from the loop. With ``TotalCoeff(b)`` the number of nonzero
+levels of b and ``Big(b)`` the number of its levels of magnitude above 3:
+
+* ``bits(b) = 6`` when ``TotalCoeff(b)`` is 0,
+* ``bits(b) = 25 + 11 * (TotalCoeff(b) - 1) + sum over the nonzero levels
+  of maxlen(|level|, min(6, 1 + Big(b)))`` otherwise,
+
+where ``maxlen(a, smax)`` is the largest of ``len(a, s)`` for s from 0 to
+smax, and with ``c = 2a - 1``:
+
+* ``len(a, 0)`` is ``c + 1`` when c is below 14, 19 when c is below 30,
+  and 28 otherwise,
+* ``len(a, s)`` for s above 0 is ``(c >> s) + 1 + s`` when ``c >> s`` is
+  below 15, and 28 otherwise.
+
+The bound is ``192 + sum of bits(b)``. When it exceeds 3,200, the MB is
+coded I_PCM instead of its winner:
+
+* its reconstruction is its source samples (with the repeated rows below
+  the frame's height),
+* the stream carries the ``pcm_alignment_zero_bit`` up to a byte boundary
+  and the 384 samples (see `Macroblock layer`_),
+* its QP is ``QP_pred``,
+* later MBs see an intra MB that is not I4x4, with a ``TotalCoeff`` of 16
+  in every luma and chroma 4x4 block.
+
+The bound is never below the true size, so only MBs at very low QP are
+affected.

@@ -1279,3 +1279,323 @@ coded I_PCM instead of its winner:
 
 The bound is never below the true size, so only MBs at very low QP are
 affected.
+
+Slice data
+~~~~~~~~~~
+
+The slice data holds the slice's MBs in raster order (clause 7.3.4). In I
+slices each MB is a ``macroblock_layer()``. In P slices every coded MB
+(every MB other than P_Skip) is preceded by ``mb_skip_run`` (ue), the number
+of P_Skip MBs since the previous coded MB of the slice or the slice start,
+which is often 0. When the slice ends with P_Skip MBs, a last
+``mb_skip_run`` gives their number, and no ``mb_skip_run`` follows a coded
+last MB. The RBSP slice trailing bits follow.
+
+Macroblock layer
+~~~~~~~~~~~~~~~~
+
+A coded MB (clauses 7.3.5 to 7.3.5.3) is, in order:
+
+1. ``mb_type`` (ue), see the table below.
+2. For I_PCM: ``pcm_alignment_zero_bit`` (0 bits) up to the next byte
+   boundary, then 256 luma samples in raster order, 64 Cb samples and 64 Cr
+   samples, each u(8). Nothing else follows.
+3. For I4x4: for each block in ``luma4x4BlkIdx`` order,
+   ``prev_intra4x4_pred_mode_flag`` u(1) and, when it is 0,
+   ``rem_intra4x4_pred_mode`` u(3).
+4. For I4x4 and I16x16: ``intra_chroma_pred_mode`` (ue), 0 DC, 1
+   horizontal, 2 vertical, 3 plane.
+5. For P_L0_16x16: ``mvd_l0`` x and then y, each se. There is no
+   ``ref_idx_l0``, because one reference is active.
+6. For I4x4 and P_L0_16x16: ``coded_block_pattern`` (ue of the code number
+   that Table 9-4 gives for it).
+7. When the MB is I16x16 or its ``coded_block_pattern`` is not 0:
+   ``mb_qp_delta`` (se) and then the residual.
+
+**mb_type.** An I16x16 MB has the type ``1 + Intra16x16PredMode + 4 *
+CodedBlockPatternChroma + 12 * (CodedBlockPatternLuma == 15 ? 1 : 0)``
+(Table 7-11). P slices add 5 to every intra type (Table 7-13).
+
+.. table:: mb_type values
+
+   ==================================  ========  ========
+   Type                                I slice   P slice
+   ==================================  ========  ========
+   P_L0_16x16                          none      0
+   I4x4 (I_NxN)                        0         5
+   I16x16, luma 0, chroma 0, mode m    1 + m     6 + m
+   I16x16, luma 0, chroma 1, mode m    5 + m     10 + m
+   I16x16, luma 0, chroma 2, mode m    9 + m     14 + m
+   I16x16, luma 15, chroma 0, mode m   13 + m    18 + m
+   I16x16, luma 15, chroma 1, mode m   17 + m    22 + m
+   I16x16, luma 15, chroma 2, mode m   21 + m    26 + m
+   I_PCM                               25        30
+   ==================================  ========  ========
+
+P_Skip has no ``mb_type``. It is coded by ``mb_skip_run``.
+
+**coded_block_pattern.** ``CodedBlockPatternLuma`` has bit b set when any
+of the four 4x4 blocks of 8x8 quadrant b (blocks ``4b`` to ``4b + 3``) has
+a nonzero level. ``CodedBlockPatternChroma`` is 0 when every chroma level is
+0, 1 when some chroma DC level is nonzero and every chroma AC level is 0,
+and 2 when some chroma AC level is nonzero. For I16x16 the luma pattern is
+15 when any AC level of the MB is nonzero and 0 otherwise, and the DC block
+is always coded. ``coded_block_pattern = CodedBlockPatternLuma + 16 *
+CodedBlockPatternChroma``. I4x4 MBs use the intra column of Table 9-4 and
+P_L0_16x16 MBs the inter column, and the code number is written as ue:
+
+.. table:: coded_block_pattern by code number (Table 9-4)
+
+   ========  =====  =====  ========  =====  =====  ========  =====  =====
+   codeNum   intra  inter  codeNum   intra  inter  codeNum   intra  inter
+   ========  =====  =====  ========  =====  =====  ========  =====  =====
+   0         47     0      16        16     14     32        8      17
+   1         31     16     17        3      6      33        17     18
+   2         15     1      18        5      9      34        18     20
+   3         0      2      19        10     31     35        20     24
+   4         23     4      20        12     35     36        24     19
+   5         27     8      21        19     37     37        6      21
+   6         29     32     22        21     42     38        9      26
+   7         30     3      23        26     44     39        22     28
+   8         7      5      24        28     33     40        25     23
+   9         11     10     25        35     34     41        32     27
+   10        13     12     26        37     36     42        33     29
+   11        14     15     27        42     40     43        34     30
+   12        39     47     28        44     39     44        36     22
+   13        43     7      29        1      43     45        40     25
+   14        45     11     30        2      45     46        38     38
+   15        46     13     31        4      46     47        41     41
+   ========  =====  =====  ========  =====  =====  ========  =====  =====
+
+**Residual.** The residual blocks follow in this order, each coded by
+`CAVLC`_:
+
+1. I16x16 only: the luma DC block (16 levels).
+2. For each 8x8 quadrant b whose bit is set in ``CodedBlockPatternLuma``,
+   its four 4x4 blocks in ``luma4x4BlkIdx`` order: 16 levels each, or for
+   I16x16 the AC block of 15 levels.
+3. When ``CodedBlockPatternChroma`` is not 0: the Cb DC block and then the
+   Cr DC block (4 levels each).
+4. When ``CodedBlockPatternChroma`` is 2: the four Cb AC blocks and then the
+   four Cr AC blocks, in block order (15 levels each).
+
+Blocks that are not coded have all their levels 0 and a ``TotalCoeff`` of
+0.
+
+CAVLC
+~~~~~
+
+A residual block of ``maxNumCoeff`` levels (16, 15 or 4) is coded as in
+clause 9.2. In its level list (see `Transform and quantization`_), let
+``TotalCoeff`` be the number of nonzero levels and ``TrailingOnes`` the
+number of levels of magnitude 1 at the end of the list of nonzero levels,
+counted from the highest index down, at most three and stopping at the
+first level of another magnitude. The block is coded as:
+
+1. ``coeff_token`` for ``TotalCoeff`` and ``TrailingOnes``.
+2. When ``TotalCoeff`` is not 0, the nonzero levels from the highest index
+   down: first ``TrailingOnes`` sign bits (``trailing_ones_sign_flag``, 1
+   for negative), then the other levels as ``level_prefix`` and
+   ``level_suffix``.
+3. When ``TotalCoeff`` is not 0 and below ``maxNumCoeff``: ``total_zeros``,
+   the number of zero levels below the highest nonzero index.
+4. ``run_before`` for the nonzero levels from the highest index down, each
+   the number of zero levels directly below it, while zeros remain and
+   except for the lowest nonzero level, whose run is what remains.
+
+**nC.** The table for ``coeff_token`` is chosen by nC (clause 9.2.1). The
+chroma DC blocks have nC = -1. For any other block, let blocks A and B be
+the 4x4 blocks of the same kind (luma, Cb or Cr) to the left of and above
+it, in this MB or in MB A or B. For an I16x16 DC block they are those of
+luma block 0. Each of A and B is available when its MB is available. An
+available block gives nN:
+
+* 0 when its MB is P_Skip,
+* 16 when its MB is I_PCM,
+* otherwise its ``TotalCoeff``, which is 0 for a block that was not coded,
+  and for I16x16 is that of the AC block (the DC block does not count).
+
+Then nC is ``(nA + nB + 1) >> 1`` when both are available, nA or nB when
+only one is, and 0 when neither is.
+
+**coeff_token.** Table 9-5 gives the code by nC. The column "0 to 1" serves
+nC 0 and 1, "2 to 3" nC 2 and 3, "4 to 7" nC 4 to 7, "8 and up" nC of 8 or
+more, and "-1" the chroma DC blocks (``TotalCoeff`` at most 4).
+
+.. table:: coeff_token (Table 9-5)
+
+   ==  ==  ================  ==============  ==========  ========  ========
+   T1  TC  0 to 1            2 to 3          4 to 7      8 and up  -1
+   ==  ==  ================  ==============  ==========  ========  ========
+   0   0   1                 11              1111        000011    01
+   0   1   000101            001011          001111      000000    000111
+   1   1   01                10              1110        000001    1
+   0   2   00000111          000111          001011      000100    000100
+   1   2   000100            00111           01111       000101    000110
+   2   2   001               011             1101        000110    001
+   0   3   000000111         0000111         001000      001000    000011
+   1   3   00000110          001010          01100       001001    0000011
+   2   3   0000101           001001          01110       001010    0000010
+   3   3   00011             0101            1100        001011    000101
+   0   4   0000000111        00000111        0001111     001100    000010
+   1   4   000000110         000110          01010       001101    00000011
+   2   4   00000101          000101          01011       001110    00000010
+   3   4   000011            0100            1011        001111    0000000
+   0   5   00000000111       00000100        0001011     010000
+   1   5   0000000110        0000110         01000       010001
+   2   5   000000101         0000101         01001       010010
+   3   5   0000100           00110           1010        010011
+   0   6   0000000001111     000000111       0001001     010100
+   1   6   00000000110       00000110        001110      010101
+   2   6   0000000101        00000101        001101      010110
+   3   6   00000100          001000          1001        010111
+   0   7   0000000001011     00000001111     0001000     011000
+   1   7   0000000001110     000000110       001010      011001
+   2   7   00000000101       000000101       001001      011010
+   3   7   000000100         000100          1000        011011
+   0   8   0000000001000     00000001011     00001111    011100
+   1   8   0000000001010     00000001110     0001110     011101
+   2   8   0000000001101     00000001101     0001101     011110
+   3   8   0000000100        0000100         01101       011111
+   0   9   00000000001111    000000001111    00001011    100000
+   1   9   00000000001110    00000001010     00001110    100001
+   2   9   0000000001001     00000001001     0001010     100010
+   3   9   00000000100       000000100       001100      100011
+   0   10  00000000001011    000000001011    000001111   100100
+   1   10  00000000001010    000000001110    00001010    100101
+   2   10  00000000001101    000000001101    00001101    100110
+   3   10  0000000001100     00000001100     0001100     100111
+   0   11  000000000001111   000000001000    000001011   101000
+   1   11  000000000001110   000000001010    000001110   101001
+   2   11  00000000001001    000000001001    00001001    101010
+   3   11  00000000001100    00000001000     00001100    101011
+   0   12  000000000001011   0000000001111   000001000   101100
+   1   12  000000000001010   0000000001110   000001010   101101
+   2   12  000000000001101   0000000001101   000001101   101110
+   3   12  00000000001000    000000001100    00001000    101111
+   0   13  0000000000001111  0000000001011   0000001101  110000
+   1   13  000000000000001   0000000001010   000000111   110001
+   2   13  000000000001001   0000000001001   000001001   110010
+   3   13  000000000001100   0000000001100   000001100   110011
+   0   14  0000000000001011  0000000000111   0000001001  110100
+   1   14  0000000000001110  00000000001011  0000001100  110101
+   2   14  0000000000001101  0000000000110   0000001011  110110
+   3   14  000000000001000   0000000001000   0000001010  110111
+   0   15  0000000000000111  00000000001001  0000000101  111000
+   1   15  0000000000001010  00000000001000  0000001000  111001
+   2   15  0000000000001001  00000000001010  0000000111  111010
+   3   15  0000000000001100  0000000000001   0000000110  111011
+   0   16  0000000000000100  00000000000111  0000000001  111100
+   1   16  0000000000000110  00000000000110  0000000100  111101
+   2   16  0000000000000101  00000000000101  0000000011  111110
+   3   16  0000000000001000  00000000000100  0000000010  111111
+   ==  ==  ================  ==============  ==========  ========  ========
+
+**Levels.** The levels other than the trailing ones are coded from the
+highest index down with an adaptive ``suffixLength``. It starts at 1 when
+``TotalCoeff`` is above 10 and ``TrailingOnes`` is below 3, and at 0
+otherwise. For each level:
+
+1. ``levelCode = 2 * level - 2`` for a positive level and ``-2 * level -
+   1`` for a negative one.
+2. For the first of these levels, when ``TrailingOnes`` is below 3,
+   ``levelCode`` is reduced by 2, because its magnitude cannot be 1.
+3. The code depends on ``suffixLength``:
+
+   * ``suffixLength`` 0: ``levelCode`` below 14 is ``level_prefix =
+     levelCode`` with no suffix. 14 to 29 is ``level_prefix`` 14 and a
+     4-bit ``level_suffix`` of ``levelCode - 14``. 30 and above is
+     ``level_prefix`` 15 and a 12-bit ``level_suffix`` of ``levelCode -
+     30``.
+   * ``suffixLength`` above 0: ``levelCode`` below ``15 << suffixLength``
+     is ``level_prefix = levelCode >> suffixLength`` and a
+     ``suffixLength``-bit ``level_suffix`` of its low bits. Otherwise it is
+     the escape, ``level_prefix`` 15 and a 12-bit ``level_suffix`` of
+     ``levelCode - (15 << suffixLength)``.
+
+   ``level_prefix`` n is written as n zero bits and a 1. The clamp of every
+   level to 2,063 keeps the escape's suffix below 4,096, so
+   ``level_prefix`` is never above 15.
+4. Then ``suffixLength`` is set to 1 when it is 0, and is incremented when
+   the level's magnitude is above ``3 << (suffixLength - 1)`` and
+   ``suffixLength`` is below 6.
+
+**total_zeros.** Tables 9-7 and 9-8 give the code for 4x4 and AC blocks by
+``TotalCoeff`` (columns 1 to 15) and Table 9-9 for the chroma DC blocks
+(columns 1 to 3). A code that a column lacks never occurs.
+
+.. table:: total_zeros for 4x4 and AC blocks, TotalCoeff 1 to 7 (Table 9-7)
+
+   ==  =========  ======  ======  =====  =====  ======  ======
+   tz  1          2       3       4      5      6       7
+   ==  =========  ======  ======  =====  =====  ======  ======
+   0   1          111     0101    00011  0101   000001  000001
+   1   011        110     111     111    0100   00001   00001
+   2   010        101     110     0101   0011   111     101
+   3   0011       100     101     0100   111    110     100
+   4   0010       011     0100    110    110    101     011
+   5   00011      0101    0011    101    101    100     11
+   6   00010      0100    100     100    100    011     010
+   7   000011     0011    011     0011   011    010     0001
+   8   000010     0010    0010    011    0010   0001    001
+   9   0000011    00011   00011   0010   00001  001     000000
+   10  0000010    00010   00010   00010  0001   000000
+   11  00000011   000011  000001  00001  00000
+   12  00000010   000010  00001   00000
+   13  000000011  000001  000000
+   14  000000010  000000
+   15  000000001
+   ==  =========  ======  ======  =====  =====  ======  ======
+
+.. table:: total_zeros for 4x4 and AC blocks, TotalCoeff 8 to 15 (Table 9-8)
+
+   ==  ======  ======  =====  ====  ====  ===  ==  ==
+   tz  8       9       10     11    12    13   14  15
+   ==  ======  ======  =====  ====  ====  ===  ==  ==
+   0   000001  000001  00001  0000  0000  000  00  0
+   1   0001    000000  00000  0001  0001  001  01  1
+   2   00001   0001    001    001   01    1    1
+   3   011     11      11     010   1     01
+   4   11      10      10     1     001
+   5   10      001     01     011
+   6   010     01      0001
+   7   001     00001
+   8   000000
+   ==  ======  ======  =====  ====  ====  ===  ==  ==
+
+.. table:: total_zeros for chroma DC blocks (Table 9-9)
+
+   ==  ===  ==  ==
+   tz  1    2   3
+   ==  ===  ==  ==
+   0   1    1   1
+   1   01   01  0
+   2   001  00
+   3   000
+   ==  ===  ==  ==
+
+**run_before.** Table 9-10 gives the code by ``zerosLeft``, the zeros not
+yet accounted for, with one column for every ``zerosLeft`` above 6.
+``zerosLeft`` starts at ``total_zeros`` and drops by each ``run_before``.
+
+.. table:: run_before (Table 9-10)
+
+   ==  ==  ==  ==  ===  ===  ===  ===========
+   rb  1   2   3   4    5    6    above 6
+   ==  ==  ==  ==  ===  ===  ===  ===========
+   0   1   1   11  11   11   11   111
+   1   0   01  10  10   10   000  110
+   2       00  01  01   011  001  101
+   3           00  001  010  011  100
+   4               000  001  010  011
+   5                    000  101  010
+   6                         100  001
+   7                              0001
+   8                              00001
+   9                              000001
+   10                             0000001
+   11                             00000001
+   12                             000000001
+   13                             0000000001
+   14                             00000000001
+   ==  ==  ==  ==  ===  ===  ===  ===========

@@ -257,7 +257,7 @@ Every register resets to 0 except ``ID``, ``CONFIG`` and ``FRAME_MODES``.
    * - 0x050
      - ``PERF_CYCLES``
      - RO
-     - Cycles of the running or last frame (see `Performance counters`_).
+     - Cycles of the running or last frame (see `Done record and performance counters`_).
    * - 0x054
      - ``PERF_WAIT_FETCH``
      - RO
@@ -1599,3 +1599,196 @@ yet accounted for, with one column for every ``zerosLeft`` above 6.
    13                             0000000001
    14                             00000000001
    ==  ==  ==  ==  ===  ===  ===  ===========
+
+Errors, abort and halt
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Condition
+     - Action
+   * - SLVERR or DECERR on any read or write burst
+     - The frame stops. Fetch issues no further read burst, mode decision
+       and the entropy coder stop at their next MB boundary, outstanding
+       read bursts complete and their data is dropped, and issued write
+       bursts complete. No further write burst is issued, and buffered REC
+       rows and stream bytes are dropped. When every outstanding burst has
+       its last beat or response, ``ERR_STATUS``, ``ERR_MB``,
+       ``INT_STATUS.FRAME_ERROR`` and ``STATUS.HALTED`` are set in one
+       cycle. The done record is unchanged, and the queued frames are kept.
+   * - The stream reaches ``OUT_BASE + OUT_SIZE``
+     - Every stream byte below ``OUT_BASE + OUT_SIZE`` is written, and no
+       byte at or above it. The frame is then torn down as for a burst
+       error, with ``ERR_STATUS.OVERFLOW`` set, ``STREAM`` 4 and ``RESP``
+       0, and ``DONE_BYTES`` is set to ``OUT_SIZE`` in the cycle in which
+       ``FRAME_ERROR`` is set. The other registers of the done record are
+       unchanged.
+   * - ``CTRL.RESUME`` while halted
+     - ``HALTED`` is cleared and the next queued frame, if any, starts.
+       ``RESUME`` while not halted is ignored.
+   * - ``CTRL.ABORT`` while a frame runs
+     - The frame is torn down as for an error, without ``ERR_STATUS``,
+       ``ERR_MB`` or ``FRAME_ERROR``. Then the queue is emptied and
+       ``INT_STATUS.ABORT_DONE`` is set. ``STATUS.ABORTING`` is set from the
+       write until then. The stream packer drops its bytes from the write
+       on, so an abort never causes an overflow. An error response that
+       arrives during the teardown is captured, and ``ERR_STATUS``,
+       ``ERR_MB`` and ``FRAME_ERROR`` are then set in the cycle of
+       ``ABORT_DONE``.
+   * - ``CTRL.ABORT`` while idle or halted
+     - The queue is emptied, ``HALTED`` is cleared and ``ABORT_DONE`` is set.
+   * - Refused push
+     - See `Push checks`_.
+   * - Register access to an unmapped address, or a write to a read-only
+       register
+     - SLVERR, and no register changes.
+
+``ERR_STATUS`` and ``ERR_MB`` describe the first error of the failed frame.
+``ERR_MB`` is the address of the MB that mode decision was working on, or
+was about to start, in the cycle in which that error arrived. Only the first
+error of a frame is captured. ``ERR_STATUS.VALID`` stays set until reset.
+
+A frame that failed leaves its REC planes partly written and its stream
+partly written (up to ``OUT_SIZE`` bytes). The REF planes are never
+written. After an error the reference of the next queued frame is the failed
+frame's partial reconstruction, so if you cannot accept that, abort and
+start again with an IDR frame. After an overflow, abort (which also empties
+the queue, so that no queued frame runs against the partial reconstruction)
+and push the failed frame and the frames behind it again, with a larger
+output buffer or a higher QP.
+
+Interrupts
+----------
+
+``INT_STATUS`` bits are set by the events above whatever ``INT_ENABLE``
+holds, and ``irq`` is high while any bit is set in both.
+
+Done record and performance counters
+------------------------------------
+
+When a frame completes, in the cycle of its last write response, the block
+writes ``DONE_STATUS``, ``DONE_BYTES``, ``DONE_SKIP``, ``DONE_INTER``,
+``DONE_I16``, ``DONE_I4``, ``DONE_PCM`` and ``DONE_COST`` and sets
+``INT_STATUS.FRAME_DONE``. The five MB counts add up to ``MB_COLUMNS *
+MB_ROWS``. I_PCM MBs count only in ``DONE_PCM``, whatever candidate they
+replaced. The record holds until the next frame completes, so read it
+before then.
+
+The performance counters are cleared when a frame issues its first read
+request and count until the frame completes or its teardown ends. They then
+hold their values until the next frame starts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Counter
+     - Counts
+   * - ``PERF_CYCLES``
+     - Cycles from the frame's first read request up to and including the
+       cycle of its last write response, or of the end of its teardown.
+   * - ``PERF_WAIT_FETCH``
+     - Cycles in which mode decision was ready to start an MB and waited for
+       its source or reference data.
+   * - ``PERF_WAIT_STREAM``
+     - Cycles in which the entropy coder had a byte to write and the stream
+       buffer was full.
+   * - ``PERF_DROPPED``
+     - External candidates that were not evaluated because their vector is
+       outside the window's reach.
+
+Throughput
+----------
+
+These are the block's targets. The tests measure them with a memory model of
+120-cycle read latency and random stalls on 30 % of the R channel's cycles:
+
+* At most 1,000 cycles per MB on average over a whole frame
+  (``PERF_CYCLES`` divided by the frame's MBs) at QP 26. At 1,000 cycles
+  per MB a 1080p frame takes 8.16 M cycles, so 450 MHz carries 1080p at 30
+  frames per second (1,838 cycles per MB) and leaves room for a second
+  640x360 stream at 30 frames per second (272 M cycles per second in all).
+* At most 64 cycles from a frame's last write response to the next queued
+  frame's first read request.
+
+Mode decision takes a roughly constant time per MB, while the entropy
+coder's time grows with the number of levels that it codes. The target is
+set at QP 26. At QPs below about 12 the entropy coder, not mode decision,
+sets the rate.
+
+Quality targets
+---------------
+
+The tests measure these on the model and on the RTL:
+
+* A static scene: the P frame after an I frame codes at least 95 % of its
+  MBs as P_Skip.
+* A scene panned by a known fractional vector, with that vector given as the
+  external candidate: at least 90 % of the P frame's MBs are inter, and the
+  P frame takes at most 30 % of the I frame's bytes.
+* A textured scene at QP 26: the decoded luma has a PSNR of at least 34 dB
+  against the source.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - A push in the cycle in which frame control takes the oldest frame
+     - The push sees the queue level before the take, so it is refused with
+       ``FULL`` if the queue held two frames.
+   * - A push while ``HALTED`` is set
+     - Accepted or refused as usual. An accepted frame waits for
+       ``RESUME``.
+   * - A push while ``ABORTING`` is set
+     - Accepted or refused as usual, also in the cycle in which the abort
+       completes. An accepted frame is emptied with the queue when the abort
+       completes, although ``PUSH_STATUS`` shows it accepted, so push after
+       ``ABORT_DONE``.
+   * - A write that clears ``CTRL.ENABLE`` in the cycle in which frame
+       control takes a frame
+     - The frame may be taken or stay queued. The order is free.
+   * - ``CTRL.ABORT`` in the cycle in which a frame completes
+     - The frame completes with ``FRAME_DONE`` and its done record, and the
+       abort then finds no frame running. It empties the queue, so the next
+       queued frame does not start, and sets ``ABORT_DONE``.
+   * - ``CTRL.ABORT`` in the cycle of a burst error, or during an error
+       teardown
+     - The teardown completes. ``ERR_STATUS``, ``ERR_MB``, ``FRAME_ERROR``
+       and ``ABORT_DONE`` are set in one cycle, the queue is emptied, and
+       the block is not halted.
+   * - ``CTRL.ABORT`` and ``CTRL.RESUME`` in one write
+     - The abort wins. The queue is emptied and the block is not halted.
+   * - An error response on the last write response of a frame
+     - The frame fails. It does not complete, the done record is unchanged,
+       and ``FRAME_ERROR`` and ``HALTED`` are set in that cycle, because no
+       burst is outstanding.
+   * - A read error response in the cycle of a frame's last write response
+     - Cannot happen, because every read of a frame has completed before its
+       last MB is coded, and the next frame's reads start only after that
+       cycle.
+   * - A write of 1 to an ``INT_STATUS`` bit in the cycle in which the bit is
+       set again
+     - The bit stays set.
+   * - Two error responses in one cycle (an R and a B response)
+     - The lower stream number is captured, which is the read's (SIDE, SRC
+       or REF).
+   * - An error response and an overflow in one cycle
+     - The error response is captured, ``OVERFLOW`` stays 0 and
+       ``DONE_BYTES`` is unchanged.
+   * - A register read of the done record or of ``ERR_STATUS`` in the cycle
+       in which it is written
+     - Either the old or the new value. The order is free. Read it after the
+       interrupt.
+   * - A read of a performance counter while a frame runs
+     - The live value.
+   * - A frame register write in the cycle of a push
+     - Cannot happen, because the register port handles one write at a time.
+       A push copies the values of every write whose response came before
+       the push's own write.

@@ -87,9 +87,9 @@ Findings
        on a correct stream, because ``00 00 03`` is exactly what emulation
        prevention writes.
      - minor
-     - The property is that no ``00 00 00``, ``00 00 01`` or ``00 00 02``
-       follows a slice's start code and header byte, and that every ``00 00
-       03`` is followed by a byte of at most 03.
+     - The property is that the bytes of a slice after its start code hold
+       no ``00 00 00``, ``00 00 01`` or ``00 00 02``, and that every ``00 00
+       03`` among them is followed by a byte of at most 03.
      - ``formal/sqb_enc_stream.sby`` with the same property as concurrent
        SVA in ``checkers/sqb_enc_stream_chk.sv``.
        ``unit/stream/test_stream.py``: ``test_emulation_prevention``.

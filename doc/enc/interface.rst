@@ -704,6 +704,15 @@ This section gives every rule that decides the bytes of the stream and the
 samples of the reconstruction. Clause and table numbers refer to the
 standard.
 
+The block codes a subset of the Constrained Baseline profile: 4:2:0 frames
+of 8-bit samples, progressive, with CAVLC. Slices are I or P, and a P frame
+has one reference, the previous frame's reconstruction. The MB types are
+I4x4 (nine modes per 4x4 block), I16x16 (four modes), I_PCM (only as the
+fallback of `Bit bound and I_PCM`_), P_L0_16x16 with one vector for the
+whole MB, and P_Skip. Intra chroma has four modes. No other partition,
+transform size, scaling matrix or entropy coder is used, and the in-loop
+deblocking filter is off.
+
 Notation
 ~~~~~~~~
 

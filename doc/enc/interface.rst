@@ -124,8 +124,8 @@ Reset
 frame queue, and returns every state machine to idle. The RAMs (reference
 window, source and REC buffers, line store, coefficient buffer, neighbour
 store and stream buffer) are not reset and hold undefined values until a
-frame fills them. No frame reads a RAM location that the frame has not
-written first.
+frame fills them. No output of a frame depends on a RAM location that the
+frame has not written first.
 
 While ``rst_n`` is low, no port accepts or starts a transfer. The register
 port holds ``awready``, ``wready`` and ``arready`` low and ``bvalid`` and
@@ -465,8 +465,8 @@ rows and holds Cb and Cr interleaved, so the Cb sample (x, y) is at
 ``CHROMA + y * STRIDE + 2 * x`` and the Cr sample at the next byte. Both
 planes of a frame use the one stride.
 
-The block reads and writes whole 16-byte beats, each of one MB's row within
-a plane. It accesses only these bytes:
+Frame planes are read and written in whole 16-byte beats, each holding one
+row of one MB in a plane. The block accesses only these bytes:
 
 .. list-table::
    :header-rows: 1
@@ -488,8 +488,9 @@ a plane. It accesses only these bytes:
      - Columns 0 to W - 1 of the same rows as REF, every byte exactly once.
    * - SIDE
      - read
-     - ``8 * MB_COLUMNS * MB_ROWS`` bytes from ``SIDE_BASE``, with
-       ``SIDE_ENABLE`` set and in P, I and IDR frames alike.
+     - The records of the frame's MBs, ``8 * MB_COLUMNS * MB_ROWS`` bytes
+       from ``SIDE_BASE`` rounded up to a whole beat. Only with
+       ``SIDE_ENABLE`` set, and in P, I and IDR frames alike.
    * - OUT
      - write
      - ``DONE_BYTES`` bytes from ``OUT_BASE``. The last beat is written
@@ -795,8 +796,8 @@ The chroma QP ``QPc`` is found from ``qPI = clip(QP_MB + CHROMA_QP_OFFSET,
 Costs
 ~~~~~
 
-The cost of a candidate is ``J = D + lambda * R``, a distortion plus a rate
-estimate. lambda is a constant table indexed by ``QP_MB``,
+The cost J of a candidate is a distortion plus lambda times an estimate of
+its bits. lambda is a constant table indexed by ``QP_MB``,
 ``lambda[q] = max(1, floor(0.5 + sqrt(0.85 * 2^((q - 12) / 3))))``, with
 the division taken exactly:
 
@@ -833,7 +834,7 @@ Intra candidates
 whose neighbours are available. The predictions are given in `I16x16
 prediction`_.
 
-``J(I16x16) = min over the evaluated modes m of SATD16(pred_m) + 4 * lambda``
+``J(I16x16) = min over the evaluated modes m of SATD16(source - pred_m) + 4 * lambda``
 
 Ties go to the lower mode number, and the chosen mode is the MB's
 ``Intra16x16PredMode``.
@@ -855,8 +856,8 @@ reconstruction of the loop are kept and become the MB's if I4x4 wins.
 
 In P frames ``INTRA_PENALTY`` is added to ``J(I16x16)`` and to ``J(I4x4)``.
 
-**Chroma.** For every MB that ends up intra (I16x16 or I4x4), one chroma
-mode is chosen among DC (0, none), horizontal (1, A), vertical (2, B) and
+**Chroma.** For every MB whose winner is I16x16 or I4x4, one chroma mode
+is chosen among DC (0, none), horizontal (1, A), vertical (2, B) and
 plane (3, A, B and D), evaluating every mode whose neighbours are
 available. The mode of lowest chroma SATD wins, ties to the lower mode
 number. The chroma SATD is not part of J.

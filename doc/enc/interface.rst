@@ -953,13 +953,14 @@ six taps (1, -5, 20, 20, -5, 1):
 * ``b1(u, v) = R(u-2, v) - 5 R(u-1, v) + 20 R(u, v) + 20 R(u+1, v) - 5 R(u+2, v) + R(u+3, v)``
 * ``h1(u, v) = R(u, v-2) - 5 R(u, v-1) + 20 R(u, v) + 20 R(u, v+1) - 5 R(u, v+2) + R(u, v+3)``
 * ``j1(u, v) = b1(u, v-2) - 5 b1(u, v-1) + 20 b1(u, v) + 20 b1(u, v+1) - 5 b1(u, v+2) + b1(u, v+3)``
-* ``B(u, v) = Clip1((b1(u, v) + 16) >> 5)``, ``Hf(u, v) = Clip1((h1(u, v) + 16) >> 5)``,
-  ``J(u, v) = Clip1((j1(u, v) + 512) >> 10)``
+* ``half_x(u, v) = Clip1((b1(u, v) + 16) >> 5)``,
+  ``half_y(u, v) = Clip1((h1(u, v) + 16) >> 5)`` and
+  ``centre(u, v) = Clip1((j1(u, v) + 512) >> 10)``
 
 The standard's sample names at (xi, yi) are then ``G = R(xi, yi)``,
-``b = B(xi, yi)``, ``h = Hf(xi, yi)``, ``j = J(xi, yi)``,
-``m = Hf(xi+1, yi)``, ``s = B(xi, yi+1)``, ``H = R(xi+1, yi)`` and
-``M = R(xi, yi+1)``, and the prediction is:
+``H = R(xi+1, yi)``, ``M = R(xi, yi+1)``, ``b = half_x(xi, yi)``,
+``h = half_y(xi, yi)``, ``j = centre(xi, yi)``, ``m = half_y(xi+1, yi)``
+and ``s = half_x(xi, yi+1)``, and the prediction is:
 
 .. table:: Luma sample by fraction (Table 8-12)
 

@@ -1288,8 +1288,8 @@ coded I_PCM instead of its winner:
 * later MBs see an intra MB that is not I4x4, with a ``TotalCoeff`` of 16
   in every luma and chroma 4x4 block.
 
-The bound is never below the true size, so only MBs at very low QP are
-affected.
+The bound is never below the true size. It exceeds 3,200 bits only at very
+low QP.
 
 Slice data
 ~~~~~~~~~~
@@ -1621,11 +1621,12 @@ Errors, abort and halt
    * - Condition
      - Action
    * - SLVERR or DECERR on any read or write burst
-     - The frame stops. Fetch issues no further read burst, mode decision
-       and the entropy coder stop at their next MB boundary, outstanding
-       read bursts complete and their data is dropped, and issued write
-       bursts complete. No further write burst is issued, and buffered REC
-       rows and stream bytes are dropped. When every outstanding burst has
+     - The frame stops. Mode decision and the entropy coder stop at their
+       next MB boundary, outstanding read bursts complete and their data is
+       dropped, and issued write bursts complete with their data. A burst
+       whose address was already presented when the error arrived is still
+       issued, because AXI does not let a request be withdrawn, and no other
+       burst is issued. Buffered REC rows and stream bytes are dropped. When every outstanding burst has
        its last beat or response, ``ERR_STATUS``, ``ERR_MB``,
        ``INT_STATUS.FRAME_ERROR`` and ``STATUS.HALTED`` are set in one
        cycle. The done record is unchanged, and the queued frames are kept.
@@ -1637,8 +1638,9 @@ Errors, abort and halt
        ``FRAME_ERROR`` is set. The other registers of the done record are
        unchanged.
    * - ``CTRL.RESUME`` while halted
-     - ``HALTED`` is cleared and the next queued frame, if any, starts.
-       ``RESUME`` while not halted is ignored.
+     - ``HALTED`` is cleared, and frames are taken from the queue again
+       while ``CTRL.ENABLE`` is set. ``RESUME`` while not halted is
+       ignored.
    * - ``CTRL.ABORT`` while a frame runs
      - The frame is torn down as for an error, without ``ERR_STATUS``,
        ``ERR_MB`` or ``FRAME_ERROR``. Then the queue is emptied and

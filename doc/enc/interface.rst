@@ -915,11 +915,11 @@ inter MB, so only the rules of clauses 8.4.1.1 and 8.4.1.3 for a 16x16
 partition apply. Each neighbour N of A, B, C and D has a reference index
 ``refN`` and a vector ``mvN``:
 
-* not available: ``refN = -1``, ``mvN = (0, 0)``, and N counts as not
-  available;
-* intra (I4x4, I16x16, I_PCM): ``refN = -1``, ``mvN = (0, 0)``, and N
-  counts as available;
-* P_L0_16x16 or P_Skip: ``refN = 0`` and its vector.
+* A neighbour that is not available has ``refN = -1`` and ``mvN = (0,
+  0)``, and counts as not available.
+* An intra neighbour (I4x4, I16x16, I_PCM) has ``refN = -1`` and ``mvN =
+  (0, 0)``, and counts as available.
+* A P_L0_16x16 or P_Skip neighbour has ``refN = 0`` and its own vector.
 
 When C is not available, D takes its place, so C's values become D's and C
 counts as available when D is.

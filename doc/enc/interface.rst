@@ -1778,6 +1778,11 @@ Requests that meet
        the block is not halted.
    * - ``CTRL.ABORT`` and ``CTRL.RESUME`` in one write
      - The abort wins. The queue is emptied and the block is not halted.
+   * - ``CTRL.ABORT`` while ``ABORTING`` is set
+     - No further effect. The abort in progress sets ``ABORT_DONE`` once.
+   * - ``CTRL.RESUME`` in the cycle in which ``HALTED`` is set
+     - Ignored, because the block is not yet halted in that cycle. Write
+       ``RESUME`` after you see ``FRAME_ERROR``.
    * - An error response on the last write response of a frame
      - The frame fails. It does not complete, the done record is unchanged,
        and ``FRAME_ERROR`` and ``HALTED`` are set in that cycle, because no

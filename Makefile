@@ -4,14 +4,15 @@ PYTHON ?= python3
 BLOCK ?= all
 BUILDS := default lanes8 lanes32 vec128 spadq
 HDR_BUILDS := hdr_default hdr_narrow
+ENC_BUILDS := enc_default enc_narrow
 LINT_DIR := build/lint
 BLOCKS := $(if $(filter all,$(BLOCK)),bnn hdr,$(BLOCK))
 export BLOCK
 
 include tools/tools.mk
 
-.PHONY: all lint lint-bnn lint-hdr test test-all test-verilator elab elab-bnn elab-hdr synth synth-bnn \
-  synth-hdr pnr equiv gate mutants mutants-bnn mutants-hdr formal coverage clean
+.PHONY: all lint lint-bnn lint-hdr lint-enc test test-all test-verilator elab elab-bnn elab-hdr elab-enc \
+  synth synth-bnn synth-hdr synth-enc pnr equiv gate mutants mutants-bnn mutants-hdr formal coverage clean
 
 all: lint test elab
 
@@ -23,6 +24,9 @@ lint-bnn:
 
 lint-hdr:
 	@$(MAKE) --no-print-directory lint-builds LINT_TOP=sqb_hdr_top LINT_BUILDS="$(HDR_BUILDS)"
+
+lint-enc:
+	@$(MAKE) --no-print-directory lint-builds LINT_TOP=sqb_enc_top LINT_BUILDS="$(ENC_BUILDS)"
 
 lint-builds:
 	@mkdir -p $(LINT_DIR)
@@ -58,6 +62,10 @@ elab-hdr:
 	@$(MAKE) --no-print-directory elab-block ELAB_TOP=sqb_hdr_top ELAB_DIR=build/elab_hdr \
 	  ELAB_LIST=rtl/sqb_hdr_default.f
 
+elab-enc:
+	@$(MAKE) --no-print-directory elab-block ELAB_TOP=sqb_enc_top ELAB_DIR=build/elab_enc \
+	  ELAB_LIST=rtl/sqb_enc_default.f
+
 elab-block:
 	@mkdir -p $(ELAB_DIR)
 	$(PYTHON) dv/flist.py $(ELAB_LIST) > $(ELAB_DIR)/design.f
@@ -74,6 +82,11 @@ synth-hdr:
 	@$(MAKE) --no-print-directory synth-block SYNTH_TOP=sqb_hdr_top SYNTH_DIR=build/synth_hdr \
 	  SYNTH_LIST=rtl/sqb_hdr_default.f \
 	  SYNTH_UNITS="u_regs u_curves u_ctrl u_dma_rd u_dma_wr u_merge u_tone u_window u_denoise u_stats"
+
+synth-enc:
+	@$(MAKE) --no-print-directory synth-block SYNTH_TOP=sqb_enc_top SYNTH_DIR=build/synth_enc \
+	  SYNTH_LIST=rtl/sqb_enc_default.f \
+	  SYNTH_UNITS="u_regs u_ctrl u_dma_rd u_dma_wr u_refwin u_srcbuf u_side u_mc u_intra u_decide u_tq u_cavlc u_stream"
 
 synth-block:
 	@mkdir -p $(SYNTH_DIR)

@@ -1,0 +1,2 @@
+-f rtl/enc/enc.f
+-f rtl/enc/top.f

@@ -3,6 +3,33 @@
 interface sqb_enc_tq_if;
   import sqb_enc_pkg::*;
 
+  // Block transfer
+  // A block moves when in_valid and in_ready are both high. Every block of a pass carries the
+  // same kind and luma QP, and in_last marks the pass's last block. The unit forms chroma QP
+  // itself. A luma pass sends blocks 0..15 and a chroma pass blocks 16..23, each block once,
+  // and a TQ_I4 block may be any one of 0..15. Residuals are 9-bit two's complement.
+
+  // Ready
+  // in_ready is low during reset, for one cycle whenever a DC block enters the pipeline, and
+  // while a block of TQ_I16_LUMA or a chroma pass would start a DC group (luma, or Cb with Cr)
+  // whose previous pass has not yet sent its last reconstruction. in_ready can depend on
+  // in_kind and in_block.
+
+  // Levels
+  // One lvl beat per coefficient buffer row, 8 cycles after its block moved, in input order.
+  // The luma DC row follows the sixteen AC rows of its pass and the chroma DC row (Cb 0..3, Cr
+  // 4..7) the eight chroma AC rows. Scan position k sits in lvl_data[16*k+:16] as a signed
+  // level, and position 0 of an AC row of I16x16 or chroma holds 0. lvl_count is the number of
+  // nonzero levels in the row.
+
+  // Reconstruction
+  // TQ_I4 and TQ_INTER_LUMA blocks come back 11 cycles after they moved, in input order. Blocks
+  // of a pass with a DC group come back after that group's DC row, in input order. rec_last
+  // marks the last block of a pass, and by then every lvl beat of the pass has been sent.
+
+  // No back-pressure on outputs
+  // lvl and rec have no ready signal, so the mode decision unit takes every beat.
+
   // One 4x4 block of a pass: residual and prediction in raster order
   logic in_valid;
   logic in_ready;

@@ -388,7 +388,7 @@ module sqb_enc_tq
     for (int position = 0; position < 16; position++) begin
       logic signed [INV_W-1:0] residual;
       logic signed [INV_W-1:0] sample;
-      residual = (inv_data[position] + INV_W'(REC_ROUND)) >>> REC_SHIFT;
+      residual = ($signed(inv_data[position]) + $signed(INV_W'(REC_ROUND))) >>> REC_SHIFT;
       sample = residual + INV_W'(inv_tag.pred[position]);
       if (sample < 0) rec_next[position] = '0;
       else if (sample > SAMPLE_MAX) rec_next[position] = SAMPLE_W'(SAMPLE_MAX);
@@ -435,19 +435,19 @@ module sqb_enc_tq
       for (int position = 0; position < 16; position++) begin
         if (scale_group == 1'(LUMA)) begin
           if (scale_qp_div >= QDIV_W'(DC_LUMA_SHIFT)) begin
-            luma_dc_value[position] <= DEQ_W'(scale_product[position] <<<
+            luma_dc_value[position] <= DEQ_W'($signed(scale_product[position]) <<<
                 (scale_qp_div - QDIV_W'(DC_LUMA_SHIFT)));
           end else begin
-            luma_dc_value[position] <= DEQ_W'((scale_product[position] +
-                (SCALE_W'(1) <<< (QDIV_W'(DC_LUMA_SHIFT - 1) - scale_qp_div))) >>>
+            luma_dc_value[position] <= DEQ_W'(($signed(scale_product[position]) +
+                $signed(SCALE_W'(1) << (QDIV_W'(DC_LUMA_SHIFT - 1) - scale_qp_div))) >>>
                 (QDIV_W'(DC_LUMA_SHIFT) - scale_qp_div));
           end
         end else if (position < CHROMA_BLOCKS) begin
           if (scale_qp_div >= QDIV_W'(DC_CHROMA_SHIFT)) begin
-            chroma_dc_value[position] <= DEQ_W'(scale_product[position] <<<
+            chroma_dc_value[position] <= DEQ_W'($signed(scale_product[position]) <<<
                 (scale_qp_div - QDIV_W'(DC_CHROMA_SHIFT)));
           end else begin
-            chroma_dc_value[position] <= DEQ_W'(scale_product[position] >>>
+            chroma_dc_value[position] <= DEQ_W'($signed(scale_product[position]) >>>
                 (QDIV_W'(DC_CHROMA_SHIFT) - scale_qp_div));
           end
         end

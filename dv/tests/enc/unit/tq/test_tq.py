@@ -138,11 +138,14 @@ class Bench:
             self.queue.append((item, number, residual, pred, index == len(item.blocks) - 1))
 
     async def drive(self):
+        offering = False
         while True:
             await FallingEdge(self.dut.clk)
-            if not self.queue or self.rng.random() < self.gap_chance:
+            if not self.queue or (not offering and self.rng.random() < self.gap_chance):
                 self.idle_inputs()
+                offering = False
                 continue
+            offering = True
             item, number, residual, pred, last = self.queue[0]
             self.dut.chroma_qp_offset.value = item.offset & 0x1F
             self.dut.in_valid.value = 1
@@ -156,6 +159,7 @@ class Bench:
             if int(self.dut.rst_n.value) and int(self.dut.in_ready.value):
                 self.queue.popleft()
                 self.accepted(item, number, last, self.cycle)
+                offering = False
 
     def accepted(self, item, number, last, cycle):
         row = (ref.ROW_CB + number - 16) if item.kind in ref.CHROMA_KINDS else ref.ROW_LUMA + number

@@ -9,6 +9,13 @@ package sqb_enc_vlc_pkg;
     logic [CODE_LEN_W-1:0] length;
   } vlc_t;
 
+  // Residual block kinds by coefficient range
+  typedef enum logic [1:0] {
+    BLOCK_LUMA,
+    BLOCK_AC,
+    BLOCK_CHROMA_DC
+  } block_kind_e;
+
   localparam int unsigned UE_W = 15;
   localparam int unsigned TOKEN_ENTRIES = 68;
   localparam int unsigned CHROMA_DC_TOKEN_ENTRIES = 20;

@@ -135,7 +135,7 @@ module sqb_enc_cavlc
   assign cbp_chroma = header.cbp[5:4];
 
   // Coefficient buffer halves
-  assign coef.space = (filled != 2'd2);
+  assign coef.space = rst_n && (filled != 2'd2);
   assign drop = (state == MB_IDLE) && frame.stop && (filled != '0);
 
   always_ff @(posedge clk) begin

@@ -338,11 +338,11 @@ module sqb_enc_cavlc_block
       end
       EMIT_SIGNS: begin
         out_code = sign_code;
-        emit_block_done = (emit_info.ones == 2'(emit_info.total)) && no_zeros;
+        emit_block_done = (COUNT_W'(emit_info.ones) == emit_info.total) && no_zeros;
       end
       EMIT_LEVELS: begin
         out_code = level_code;
-        emit_block_done = (emit_index + POS_W'(1) == POS_W'(emit_info.total)) && no_zeros;
+        emit_block_done = (COUNT_W'(emit_index) + COUNT_W'(1) == emit_info.total) && no_zeros;
       end
       EMIT_ZEROS: begin
         out_code = zeros_code;
@@ -351,7 +351,7 @@ module sqb_enc_cavlc_block
       EMIT_RUNS: begin
         out_code = run_code;
         emit_block_done = (zeros_left == (POS_W + 1)'(run_value))
-            || (emit_index + POS_W'(2) >= POS_W'(emit_info.total));
+            || (COUNT_W'(emit_index) + COUNT_W'(2) >= emit_info.total);
       end
       default: out_code = token_code;
     endcase
@@ -387,14 +387,14 @@ module sqb_enc_cavlc_block
             emit_index <= POS_W'(emit_info.ones);
           end
           EMIT_SIGNS: begin
-            emit_state <= (emit_info.ones == 2'(emit_info.total)) ? EMIT_ZEROS : EMIT_LEVELS;
-            if (emit_info.ones == 2'(emit_info.total)) begin
+            emit_state <= (COUNT_W'(emit_info.ones) == emit_info.total) ? EMIT_ZEROS : EMIT_LEVELS;
+            if (COUNT_W'(emit_info.ones) == emit_info.total) begin
               emit_index <= '0;
             end
           end
           EMIT_LEVELS: begin
             suffix_length <= suffix_next;
-            if (emit_index + POS_W'(1) == POS_W'(emit_info.total)) begin
+            if (COUNT_W'(emit_index) + COUNT_W'(1) == emit_info.total) begin
               emit_state <= EMIT_ZEROS;
               emit_index <= '0;
             end else begin

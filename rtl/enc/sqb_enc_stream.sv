@@ -213,7 +213,7 @@ module sqb_enc_stream
   // Take a code while the accumulator has room for the longest one, judged on registered state
   assign pack_room  = (acc_bits <= ACC_BITS_W'(ACC_ROOM)) && !flush_pending && !frame.start;
   assign pack_take  = pack_valid && pack_room && !discard;
-  assign bits.ready = (head_state == HEAD_IDLE) && (discard || pack_room);
+  assign bits.ready = rst_n && (head_state == HEAD_IDLE) && (discard || pack_room);
 
   // Pad to the byte boundary: zero bits for alignment, a stop bit and zeros for trailing bits
   always_comb begin
@@ -270,6 +270,7 @@ module sqb_enc_stream
     end
   end
 
+  // Clear the accumulator with its count, so the bits below the count are always zero
   always_ff @(posedge clk) begin
     logic [ ACC_W-1:0] shifted;
     logic [CODE_W-1:0] aligned;
@@ -277,7 +278,9 @@ module sqb_enc_stream
     shifted = (pack_pop && pack_byte_valid) ? {acc[ACC_W-9:0], 8'h00} : acc;
     aligned = pack_value << (CODE_LEN_W'(CODE_W) - pack_length);
     placed  = {aligned, 32'h0} >> acc_kept;
-    if (pack_take) begin
+    if (!rst_n || frame.start || discard) begin
+      acc <= '0;
+    end else if (pack_take) begin
       acc <= shifted | placed;
     end else begin
       acc <= shifted;

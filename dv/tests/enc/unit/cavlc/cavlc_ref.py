@@ -75,11 +75,20 @@ def block_index(x, y):
     return 8 * (y >> 1) + 4 * (x >> 1) + 2 * (y & 1) + (x & 1)
 
 
-class BitWriter:
-    """Bits as a string of '0' and '1', most significant first."""
+# Table entries that the writer has used, for the tests' coverage checks
+SEEN = set()
 
-    def __init__(self):
+
+class BitWriter:
+    """Bits as a string of '0' and '1', most significant first.
+
+    With marks set, the PCM alignment is kept as an 'A' in the text instead of zero bits, the way
+    the coder hands it to the stream writer.
+    """
+
+    def __init__(self, marks=False):
         self.bits = []
+        self.marks = marks
 
     def put(self, value, length):
         if length:
@@ -93,6 +102,16 @@ class BitWriter:
 
     def se(self, value):
         self.ue(2 * value - 1 if value > 0 else -2 * value)
+
+    def align(self):
+        if self.marks:
+            self.bits.append("A")
+            return
+        while len(self) % 8:
+            self.put(0, 1)
+
+    def mark(self, text):
+        self.bits.append(text)
 
     def text(self):
         return "".join(self.bits)
@@ -113,6 +132,7 @@ def token_class(nc):
 
 def write_token(bw, total, ones, nc):
     index = 4 * total + ones
+    SEEN.add(("token", -1 if nc == -1 else token_class(nc), total, ones))
     if nc == -1:
         bw.put(CHROMA_DC_TOKEN_VALUE[index], CHROMA_DC_TOKEN_LEN[index])
     elif token_class(nc) == 3:
@@ -136,12 +156,27 @@ def level_bits(level_code, suffix_length):
     else:
         prefix, suffix, size = 15, level_code - (15 << suffix_length), 12
     assert prefix <= 15 and suffix < (1 << 12), (level_code, suffix_length)
+    SEEN.add(("level", suffix_length, "escape" if prefix == 15 else "mid" if prefix == 14 and size == 4
+              else "short"))
     return "0" * prefix + "1" + (format(suffix, f"0{size}b") if size else ""), prefix
+
+
+# Residual blocks as written (nC, levels, bits), kept while TRACE is a list
+TRACE = None
 
 
 def write_residual(bw, coeffs, nc, max_coeffs):
     """One residual_block_cavlc() of the coefficients in scan order; returns TotalCoeff."""
     assert len(coeffs) == max_coeffs
+    if TRACE is not None:
+        start = len(bw.text())
+        total = _write_residual(bw, coeffs, nc, max_coeffs)
+        TRACE.append((nc, list(coeffs), bw.text()[start:]))
+        return total
+    return _write_residual(bw, coeffs, nc, max_coeffs)
+
+
+def _write_residual(bw, coeffs, nc, max_coeffs):
     nonzero = [(pos, c) for pos, c in enumerate(coeffs) if c]
     total = len(nonzero)
     reverse = list(reversed(nonzero))
@@ -171,6 +206,7 @@ def write_residual(bw, coeffs, nc, max_coeffs):
             suffix_length += 1
     zeros = reverse[0][0] + 1 - total
     if total < max_coeffs:
+        SEEN.add(("zeros", nc == -1, total, zeros))
         if nc == -1:
             bw.put(CHROMA_DC_ZEROS_VALUE[total - 1][zeros], CHROMA_DC_ZEROS_LEN[total - 1][zeros])
         else:
@@ -181,6 +217,7 @@ def write_residual(bw, coeffs, nc, max_coeffs):
             break
         run = reverse[i][0] - reverse[i + 1][0] - 1
         table = min(zeros_left, 7) - 1
+        SEEN.add(("run", table, run))
         bw.put(RUN_VALUE[table][run], RUN_LEN[table][run])
         zeros_left -= run
     return total
@@ -313,8 +350,7 @@ class SliceWriter:
             bw.ue(offset + 1 + mb["i16_mode"] + 4 * (cbp >> 4) + (12 if cbp & 15 else 0))
         elif kind == "PCM":
             bw.ue(offset + 25)
-            while len(bw) % 8:
-                bw.put(0, 1)
+            bw.align()
             for sample in mb["pcm"]:
                 bw.put(sample, 8)
             return

@@ -1,0 +1,1 @@
+-f rtl/enc/cavlc.f

@@ -166,6 +166,7 @@ module sqb_enc_top
       .m_axi_arlen  (m_axi_arlen),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
       .m_axi_rdata  (m_axi_rdata),
       .m_axi_rresp  (m_axi_rresp),
       .m_axi_rlast  (m_axi_rlast),
@@ -190,6 +191,7 @@ module sqb_enc_top
       .m_axi_wlast  (m_axi_wlast),
       .m_axi_wvalid (m_axi_wvalid),
       .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
       .m_axi_bresp  (m_axi_bresp),
       .m_axi_bvalid (m_axi_bvalid),
       .m_axi_bready (m_axi_bready)

@@ -228,6 +228,19 @@ module sqb_enc_decide
   logic unused_fields;
   tq_kind_e tq_final_kind;
 
+  logic [CANDIDATES-1:0] cand_done;
+  logic final_mc;
+  logic i16_requesting;
+  logic i4_requesting;
+  logic chroma_requesting;
+  logic final_intra_luma;
+  logic final_intra_chroma;
+  logic [3:0] chroma_done_modes;
+  logic pcm_next;
+  logic all_zero;
+  logic [3:0] luma_cbp;
+  logic [1:0] chroma_cbp;
+
   // Lambda by QP
   function automatic logic [LAMBDA_W-1:0] lambda_of(logic [QP_W-1:0] value);
     case (value)
@@ -555,8 +568,6 @@ module sqb_enc_decide
   assign stat.dropped = (state == STATE_DROP) && (|cand_drop);
 
   // Inter evaluation: the candidates' luma predictions in order, on the first SATD unit
-  logic [CANDIDATES-1:0] cand_done;
-  logic final_mc;
 
   always_ff @(posedge clk) begin
     if (!rst_n || frame.start || state == STATE_SETUP) begin
@@ -672,12 +683,6 @@ module sqb_enc_decide
   );
 
   // Intra evaluation: I16x16 modes, then the I4x4 loop, on the second SATD unit
-  logic i16_requesting;
-  logic i4_requesting;
-  logic chroma_requesting;
-  logic final_intra_luma;
-  logic final_intra_chroma;
-  logic [3:0] chroma_done_modes;
 
   assign i16_requesting = (intra_state == INTRA_I16) && !i16_issue_done;
   assign i4_requesting = (intra_state == INTRA_I4_REQUEST) && (i4_request_mode < 4'(I4_MODES));
@@ -1312,10 +1317,6 @@ module sqb_enc_decide
   );
 
   // Kind, coded block pattern and the I_PCM fallback
-  logic pcm_next;
-  logic all_zero;
-  logic [3:0] luma_cbp;
-  logic [1:0] chroma_cbp;
 
   always_comb begin
     logic [16:0] bound;

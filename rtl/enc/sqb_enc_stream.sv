@@ -435,6 +435,9 @@ module sqb_enc_stream
   assign out.beat_last = fifo_out_data[AXI_DW+AXI_STRBW];
   assign out.level = purging ? '0 : fifo_count;
   assign out.overflow = overflow;
-  assign out.flushed = flushed;
+  assign out.final_beat = flushed;
+
+  // The frame's stream is handed over once its last beat has left the buffer
+  assign out.flushed = flushed && (fifo_count == '0) && !fifo_in_valid;
   assign stat.stream_bytes = written;
 endmodule

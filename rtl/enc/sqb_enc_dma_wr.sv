@@ -77,6 +77,8 @@ module sqb_enc_dma_wr
   logic [PAGE_W:0] page_room;
   logic [BURST_W-1:0] out_beats;
   logic out_ready;
+  logic [OUT_LEVEL_W-1:0] claimed;
+  logic [OUT_LEVEL_W-1:0] available;
 
   // Address channel and burst order
   logic issue_rec;
@@ -227,17 +229,29 @@ module sqb_enc_dma_wr
   // Stream bursts of up to 16 beats with every beat present, cut at 4 KiB pages
   assign page_room = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(out_addr[PAGE_W+3:4]);
 
+  // Beats in the buffer that no issued burst has claimed yet
+  assign available = out.level - claimed;
+
   always_comb begin
     out_beats = BURST_W'(MAX_BURST);
     if ((PAGE_W + 1)'(out_beats) > page_room) begin
       out_beats = BURST_W'(page_room);
     end
-    if (out.final_beat && (OUT_LEVEL_W'(out_beats) > out.level)) begin
-      out_beats = BURST_W'(out.level);
+    if (out.final_beat && (OUT_LEVEL_W'(out_beats) > available)) begin
+      out_beats = BURST_W'(available);
     end
   end
 
-  assign out_ready = !blocked && (out.level != '0) && (OUT_LEVEL_W'(out_beats) <= out.level);
+  assign out_ready = !blocked && (available != '0) && (OUT_LEVEL_W'(out_beats) <= available);
+
+  always_ff @(posedge clk) begin
+    if (!flush_n) begin
+      claimed <= '0;
+    end else begin
+      claimed <= claimed + (issue_out ? OUT_LEVEL_W'(out_beats) : '0) -
+          OUT_LEVEL_W'(out.beat_valid && out.beat_ready);
+    end
+  end
 
   // One address at a time, the stream first when both wait and the last burst was not its own
   assign issue_rec = rec_ready && !read_active && !m_axi_awvalid && order_ready && response_ready &&

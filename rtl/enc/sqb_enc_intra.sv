@@ -286,8 +286,8 @@ module sqb_enc_intra
       plane_c <= (plane_v * 5 + 32) >>> 6;
       plane_a <= PLANE_W'(16) * (PLANE_W'(left_luma[MB_SIZE-1]) + PLANE_W'(top_luma[MB_SIZE-1]));
       for (int component = 0; component < 2; component++) begin
-        chroma_b[component] <= (chroma_h[component] * 34 + 32) >>> 6;
-        chroma_c[component] <= (chroma_v[component] * 34 + 32) >>> 6;
+        chroma_b[component] <= ($signed(chroma_h[component]) * 34 + 32) >>> 6;
+        chroma_c[component] <= ($signed(chroma_v[component]) * 34 + 32) >>> 6;
         chroma_a[component] <= PLANE_W'(16) * (PLANE_W'(left_chroma[PAIRS-1][component]) +
                                                 PLANE_W'(top_chroma[PAIRS-1][component]));
       end

@@ -35,10 +35,10 @@ module sqb_enc_satd
       logic signed [ROW_W-1:0] sum23;
       logic signed [ROW_W-1:0] diff01;
       logic signed [ROW_W-1:0] diff23;
-      sum01  = ROW_W'(in_diff[4*y]) + ROW_W'(in_diff[4*y+1]);
-      sum23  = ROW_W'(in_diff[4*y+2]) + ROW_W'(in_diff[4*y+3]);
-      diff01 = ROW_W'(in_diff[4*y]) - ROW_W'(in_diff[4*y+1]);
-      diff23 = ROW_W'(in_diff[4*y+2]) - ROW_W'(in_diff[4*y+3]);
+      sum01  = ROW_W'($signed(in_diff[4*y])) + ROW_W'($signed(in_diff[4*y+1]));
+      sum23  = ROW_W'($signed(in_diff[4*y+2])) + ROW_W'($signed(in_diff[4*y+3]));
+      diff01 = ROW_W'($signed(in_diff[4*y])) - ROW_W'($signed(in_diff[4*y+1]));
+      diff23 = ROW_W'($signed(in_diff[4*y+2])) - ROW_W'($signed(in_diff[4*y+3]));
       rows[4*y]   <= sum01 + sum23;
       rows[4*y+1] <= sum01 - sum23;
       rows[4*y+2] <= diff01 - diff23;

@@ -117,7 +117,7 @@ module sqb_enc_ctrl
 
   // Raster walk with slice rows
   always_ff @(posedge clk) begin
-    if (!rst_n || frame.start) begin
+    if (!rst_n || queue.pop) begin
       mx <= '0;
       my <= '0;
       addr <= '0;
@@ -138,7 +138,7 @@ module sqb_enc_ctrl
 
   // Count macroblocks through mode decision and note the end of coding and streaming
   always_ff @(posedge clk) begin
-    if (!rst_n || frame.start) begin
+    if (!rst_n || queue.pop) begin
       taken_count <= '0;
       decided_count <= '0;
       committed_count <= '0;
@@ -214,7 +214,7 @@ module sqb_enc_ctrl
       ctl.error_overflow <= 1'b0;
       ctl.error_mb <= '0;
       error_held <= 1'b0;
-    end else if (frame.start) begin
+    end else if (queue.pop) begin
       error_held <= 1'b0;
     end else if (error_in && !error_held && (state == STATE_RUN || state == STATE_DRAIN)) begin
       ctl.error_stream <= error_stream;

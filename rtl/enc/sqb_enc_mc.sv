@@ -126,8 +126,15 @@ module sqb_enc_mc
 
   // Accept a command when the previous one has issued its last row; a chroma command also waits
   // for the luma rows to leave the pipeline, so that the two never meet at the output
-  assign pipe_empty = !(tag_line != '0) && !tag_h1.valid && !tag_h2.valid && !tag_v1.valid &&
-      !tag_v2.valid && !tag_v3.valid && !tag_v4.valid;
+  always_comb begin
+    pipe_empty = !tag_h1.valid && !tag_h2.valid && !tag_v1.valid && !tag_v2.valid &&
+        !tag_v3.valid && !tag_v4.valid && !tag_c1.valid;
+    for (int stage = 0; stage < WIN_LATENCY; stage++) begin
+      if (tag_t'(tag_line[stage]).valid) begin
+        pipe_empty = 1'b0;
+      end
+    end
+  end
   assign mc.cmd_ready = !busy && (!mc.cmd_chroma || pipe_empty);
 
   always_ff @(posedge clk) begin

@@ -127,12 +127,10 @@ module sqb_enc_mc
   // Accept a command when the previous one has issued its last row; a chroma command also waits
   // for the luma rows to leave the pipeline, so that the two never meet at the output
   always_comb begin
-    tag_t stage_tag;
     pipe_empty = !tag_h1.valid && !tag_h2.valid && !tag_v1.valid && !tag_v2.valid &&
         !tag_v3.valid && !tag_v4.valid && !tag_c1.valid;
     for (int stage = 0; stage < WIN_LATENCY; stage++) begin
-      stage_tag = tag_t'(tag_line[stage]);
-      if (stage_tag.valid) begin
+      if (tag_line[stage][$bits(tag_t)-1]) begin
         pipe_empty = 1'b0;
       end
     end

@@ -96,12 +96,14 @@ def write_sps(width, height, log2_max_frame_num=4, level_idc=31):
     writer.u(1, 1)
     writer.u(1, 1)
 
-    # Cropping in units of two luma rows for 4:2:0 frames
-    writer.u(1, 1)
-    writer.ue(0)
-    writer.ue(0)
-    writer.ue(0)
-    writer.ue((16 * mb_rows - height) // 2)
+    # Crop the repeated rows, in units of two luma rows
+    crop = (16 * mb_rows - height) // 2
+    writer.u(1, 1 if crop else 0)
+    if crop:
+        writer.ue(0)
+        writer.ue(0)
+        writer.ue(0)
+        writer.ue(crop)
     writer.u(1, 0)
     writer.trailing_bits()
     return nal_unit(0x67, writer.to_bytes())

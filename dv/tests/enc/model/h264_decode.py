@@ -17,11 +17,14 @@ def _plane(plane):
     return rows[:, :plane.width]
 
 
-def decode(units):
+def decode(units, crop=False):
     """Decode access units (bytes each) and return the (luma, interleaved chroma) planes of every frame"""
     av.logging.set_level(av.logging.WARNING)
     context = av.CodecContext.create("h264", "r")
-    context.options = dict(OPTIONS)
+    options = dict(OPTIONS)
+    if crop:
+        del options["flags2"]
+    context.options = options
     context.thread_count = 1
     frames = []
     with av.logging.Capture(True) as logs:

@@ -3,10 +3,11 @@
 import numpy as np
 import pytest
 
-from encmodel import (FLAG_CANDIDATE, FLAG_FORCE_INTRA, I4X4, I16X16, I_FRAME, I_PCM, IDR, P_FRAME, P_L0_16X16,
-                      P_SKIP, side_records)
+from encmodel import (FLAG_CANDIDATE, FLAG_FORCE_INTRA, I4X4, I16X16, I_FRAME, I_PCM, P_FRAME, P_L0_16X16, P_SKIP,
+                      side_records, write_pps, write_sps)
 from encmodel.predict import chroma_prediction_inter, luma_prediction
-from scenes import code_sequence, colour_bars, noise, regs, texture, to_nv12
+from h264_decode import decode
+from scenes import check_decode, code_sequence, colour_bars, noise, regs, texture, to_nv12
 
 INTRA = (I4X4, I16X16, I_PCM)
 INTER = (P_L0_16X16, P_SKIP)
@@ -320,6 +321,17 @@ def test_cost_sum_and_counts():
         assert done.cost == sum(mb.cost for mb in frame.mbs) % (1 << 32)
 
 
+@pytest.mark.parametrize("height", [16, 34, 40, 46, 48])
+def test_cropped_height(height):
+    """Without the coded-size option the decoder crops to the frame height from the SPS"""
+    width = 32
+    first = texture(width, height, height)
+    frame = code_sequence([(first, regs(width=width, height=height, qp=26), None)])[0]
+    luma, chroma = decode([write_sps(width, height) + write_pps() + frame.stream], crop=True)[0]
+    assert luma.shape == (height, width) and chroma.shape == (height // 2, width)
+    assert np.array_equal(luma, frame.rec_y[:height]) and np.array_equal(chroma, frame.rec_uv[:height // 2])
+
+
 def test_decoder_check_can_fail():
     """A one-bit change in a coded stream must make the decoder check fail"""
     width, height = 32, 32
@@ -327,7 +339,6 @@ def test_decoder_check_can_fail():
     damaged = bytearray(frame.stream)
     damaged[len(damaged) // 2] ^= 0x08
     frame.stream = bytes(damaged)
-    from scenes import check_decode
     with pytest.raises(AssertionError):
         check_decode(regs(width=width, height=height, qp=26), [frame])
 

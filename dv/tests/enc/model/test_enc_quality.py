@@ -3,7 +3,7 @@
 import numpy as np
 
 from encmodel import FLAG_CANDIDATE, P_FRAME, P_L0_16X16, P_SKIP, side_records
-from scenes import code_sequence, regs, texture
+from scenes import check_decode, code_sequence, regs, texture
 
 WIDTH, HEIGHT = 320, 176
 
@@ -40,8 +40,27 @@ def test_pan_with_external_candidate():
 
 def test_textured_scene_psnr():
     first = texture(WIDTH, HEIGHT, 103)
-    frame = code_sequence([(first, regs(width=WIDTH, height=HEIGHT, qp=26), None)])[0]
-    error = frame.rec_y[:HEIGHT].astype(float) - first[0]
+    frame_regs = regs(width=WIDTH, height=HEIGHT, qp=26)
+    frame = code_sequence([(first, frame_regs, None)], check=False)[0]
+    luma, _ = check_decode(frame_regs, [frame])[0]
+    error = luma[:HEIGHT].astype(float) - first[0]
     psnr = 10 * np.log10(255.0 ** 2 / np.mean(error ** 2))
     print(f"luma PSNR {psnr:.2f} dB")
     assert psnr >= 34.0
+
+
+def test_full_size_frames():
+    """An I and a panned P frame at 640x360, which codes 23 MB rows and crops 8"""
+    width, height = 640, 360
+    first = texture(width, height, 104, noise=3)
+    panned = texture(width, height, 104, shift=(-2.5, 0.25), noise=3)
+    side = side_records((width // 16) * 23)
+    side["flags"] = FLAG_CANDIDATE
+    side["mv_x"] = -10
+    side["mv_y"] = 1
+    coded = code_sequence([(first, regs(width=width, height=height, qp=26), None),
+                           (panned, regs(frame_type=P_FRAME, frame_num=1, width=width, height=height, qp=26,
+                                         side_enable=True), side)])
+    print("I frame", coded[0].done, "P frame", coded[1].done)
+    assert coded[0].rec_y.shape == (368, 640)
+    assert coded[1].done.skip + coded[1].done.inter >= 0.9 * len(coded[1].mbs)

@@ -6,7 +6,7 @@ import numpy as np
 
 from .bitstream import START_CODE, BitWriter, emulation_prevention, se_bits
 from .cavlc import block_bound, residual_block
-from .predict import (CHROMA_DC, DC, EDGE_CORNER, chroma_prediction, chroma_prediction_inter,
+from .predict import (DC, EDGE_CORNER, chroma_prediction, chroma_prediction_inter,
                       intra4x4_modes_available, intra4x4_predictions, intra16x16_prediction, luma_prediction)
 from .tables import (BLOCK_X, BLOCK_Y, CHROMA_QP, INTER_CBP_CODE, INTRA_CBP_CODE, LAMBDA, MB_BITS_LIMIT, ZIGZAG)
 from .transform import (dequantize4x4, dequantize_chroma_dc, dequantize_luma_dc, forward4x4, inverse4x4,

@@ -3,8 +3,8 @@
 import numpy as np
 import pytest
 
-from encmodel import (FLAG_CANDIDATE, FLAG_FORCE_INTRA, I4X4, I16X16, I_FRAME, I_PCM, P_FRAME, P_L0_16X16, P_SKIP,
-                      side_records, write_pps, write_sps)
+from encmodel import (FLAG_CANDIDATE, FLAG_FORCE_INTRA, I4X4, I16X16, I_FRAME, I_PCM, IDR, P_FRAME, P_L0_16X16,
+                      P_SKIP, side_records, write_pps, write_sps)
 from encmodel.predict import chroma_prediction_inter, luma_prediction
 from h264_decode import decode
 from scenes import check_decode, code_sequence, colour_bars, noise, regs, texture, to_nv12
@@ -111,15 +111,20 @@ def test_intra4x4_without_top_right_and_at_slice_top():
 
 def test_last_column_with_intra_neighbour_d():
     """The top-left neighbour D of the last column is intra while A and B carry vectors"""
-    width, height = 64, 48
+    width, height = 64, 64
     columns, rows = width // 16, (height + 15) // 16
     first = texture(width, height, 21)
     side = side_records(columns * rows)
     side["flags"] = FLAG_CANDIDATE
     vectors = [((address * 7) % 23 - 11, (address * 5) % 17 - 8) for address in range(columns * rows)]
+
+    # A larger than B, so that a wrong D (taken from A) would change the median
+    for my in (1, 3):
+        vectors[my * columns + columns - 2] = (13, -9)
+        vectors[(my - 1) * columns + columns - 1] = (5, -2)
     side["mv_x"] = [vector[0] for vector in vectors]
     side["mv_y"] = [vector[1] for vector in vectors]
-    for my in range(rows - 1):
+    for my in (0, 2):
         side["flags"][my * columns + columns - 2] = FLAG_FORCE_INTRA
     i_frame = code_sequence([(first, regs(width=width, height=height, qp=24), None)], check=False)[0]
     target = predicted_frame((i_frame.rec_y, i_frame.rec_uv), vectors, columns, rows)
@@ -128,11 +133,17 @@ def test_last_column_with_intra_neighbour_d():
                             intra_penalty=2000, side_enable=True), side)]
     coded = code_sequence(frames)
     mbs = coded[1].mbs
-    for my in range(1, rows):
+    for my in (1, 3):
         last = mbs[my * columns + columns - 1]
-        d = mbs[(my - 1) * columns + columns - 2]
-        print("row", my, "last column", last.kind, last.vector, last.mvd, "D", d.kind)
-        assert d.kind in INTRA and last.kind == P_L0_16X16
+        a, b, d = mbs[my * columns + columns - 2], mbs[(my - 1) * columns + columns - 1], mbs[
+            (my - 1) * columns + columns - 2]
+        print("row", my, "last column", last.kind, last.vector, last.mvd, "A", a.vector, "B", b.vector, "D", d.kind)
+        assert d.kind in INTRA and a.kind == P_L0_16X16 and b.kind == P_L0_16X16 and last.kind == P_L0_16X16
+
+        # D stands in for C with refIdx -1, so the predictor is the median of A, B and zero
+        expected = tuple(sorted([a.vector[i], b.vector[i], 0])[1] for i in range(2))
+        assert (last.vector[0] - last.mvd[0], last.vector[1] - last.mvd[1]) == expected
+        assert expected != a.vector
 
 
 def test_vectors_at_every_phase_and_the_window_reach():
@@ -342,3 +353,47 @@ def test_decoder_check_can_fail():
     with pytest.raises(AssertionError):
         check_decode(regs(width=width, height=height, qp=26), [frame])
 
+
+
+def _random_planes(rng, width, height):
+    """Texture with flat areas and noise patches"""
+    luma, chroma = texture(width, height, int(rng.integers(1 << 30)), noise=float(rng.uniform(0, 12)))
+    luma, chroma = luma.copy(), chroma.copy()
+    for _ in range(int(rng.integers(0, 4))):
+        x, y = int(rng.integers(0, width)), int(rng.integers(0, height))
+        size = int(rng.integers(4, 24))
+        if rng.random() < 0.5:
+            luma[y:y + size, x:x + size] = rng.integers(0, 256)
+        else:
+            patch = luma[y:y + size, x:x + size]
+            patch[:] = rng.integers(0, 256, patch.shape)
+    return luma, chroma
+
+
+@pytest.mark.parametrize("seed", range(24))
+def test_random_sequences(seed):
+    """Random sizes, QPs, slices, mode enables and side information over four frames"""
+    rng = np.random.default_rng(1000 + seed)
+    width = 16 * int(rng.integers(1, 8))
+    height = 2 * int(rng.integers(8, 41))
+    count = mb_count(width, height)
+    common = dict(width=width, height=height, chroma_qp_offset=int(rng.integers(-12, 13)),
+                  log2_max_frame_num=int(rng.integers(4, 17)), pps_id=int(rng.integers(0, 256)))
+    planes = _random_planes(rng, width, height)
+    frames = []
+    for index in range(4):
+        frame_type = IDR if index == 0 else int(rng.choice([I_FRAME, P_FRAME, P_FRAME]))
+        side = side_records(count)
+        side["mv_x"] = rng.integers(-140, 141, count)
+        side["mv_y"] = rng.integers(-110, 111, count)
+        side["qp_offset"] = rng.integers(-128, 128, count) * (rng.random(count) < 0.3)
+        side["flags"] = rng.integers(0, 4, count)
+        fields = dict(common, frame_type=frame_type, frame_num=index, qp=int(rng.integers(0, 52)),
+                      slice_rows=int(rng.integers(0, 4)), mode_enable=int(rng.integers(0, 16)),
+                      intra_penalty=int(rng.integers(0, 200)), side_enable=bool(rng.random() < 0.7))
+        frames.append((planes, regs(**fields), side))
+        dx, dy = (int(value) for value in rng.integers(-3, 4, 2))
+        planes = moved(planes, dx, 2 * dy, seed + index)
+    coded = code_sequence(frames)
+    print("seed", seed, f"{width}x{height}", [frame.done for frame in coded])
+    assert all(mb.bits <= 3200 for frame in coded for mb in frame.mbs)

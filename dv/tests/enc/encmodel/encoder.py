@@ -20,6 +20,7 @@ INTRA_KINDS = (I4X4, I16X16, I_PCM)
 MODE_I4_INTRA_FRAMES, MODE_I4_P_FRAMES, MODE_I16_ALL, MODE_EXTERNAL = 1, 2, 4, 8
 FLAG_CANDIDATE, FLAG_FORCE_INTRA = 1, 2
 REACH_X, REACH_Y = (-128, 127), (-96, 95)
+UNAVAILABLE = np.iinfo(np.int64).max
 
 SIDE_RECORD = np.dtype([("mv_x", "<i2"), ("mv_y", "<i2"), ("qp_offset", "i1"), ("flags", "u1"),
                         ("reserved", "<u2")])
@@ -291,7 +292,7 @@ class FrameEncoder:
             predicted = self.i4_predicted_mode(mx, my, block, modes)
             costs = satd4(source[y:y + 4, x:x + 4] - predictions)
             costs = costs + lam * np.where(np.arange(9) == predicted, 1, 4)
-            costs = np.where(available, costs, np.iinfo(np.int64).max)
+            costs = np.where(available, costs, UNAVAILABLE)
             mode = int(np.argmin(costs))
             total += int(costs[mode])
             modes[(y // 4, x // 4)] = mode
@@ -300,7 +301,8 @@ class FrameEncoder:
             prediction = predictions[mode]
             level = quantize4x4(forward4x4(source[y:y + 4, x:x + 4] - prediction), qp, intra=True)
             levels[block] = level
-            work[y + 1:y + 5, x + 1:x + 5] = np.clip(prediction + inverse4x4(dequantize4x4(level, qp)), 0, 255)
+            work[y + 1:y + 5, x + 1:x + 5] = np.minimum(np.maximum(prediction + inverse4x4(dequantize4x4(level, qp)),
+                                                                   0), 255)
         block_modes = [modes[(BLOCK_Y[block] // 4, BLOCK_X[block] // 4)] for block in range(16)]
         return total, block_modes, levels, work[1:17, 1:17].copy()
 

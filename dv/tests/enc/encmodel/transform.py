@@ -50,16 +50,24 @@ def dequantize4x4(levels, qp):
 def inverse4x4(d):
     """Inverse 4x4 transform with the final rounding, rows first"""
     d = d.astype(np.int64)
+    f = np.empty_like(d)
     e0 = d[..., 0] + d[..., 2]
     e1 = d[..., 0] - d[..., 2]
     e2 = (d[..., 1] >> 1) - d[..., 3]
     e3 = d[..., 1] + (d[..., 3] >> 1)
-    f = np.stack([e0 + e3, e1 + e2, e1 - e2, e0 - e3], axis=-1)
+    f[..., 0] = e0 + e3
+    f[..., 1] = e1 + e2
+    f[..., 2] = e1 - e2
+    f[..., 3] = e0 - e3
+    h = np.empty_like(d)
     g0 = f[..., 0, :] + f[..., 2, :]
     g1 = f[..., 0, :] - f[..., 2, :]
     g2 = (f[..., 1, :] >> 1) - f[..., 3, :]
     g3 = f[..., 1, :] + (f[..., 3, :] >> 1)
-    h = np.stack([g0 + g3, g1 + g2, g1 - g2, g0 - g3], axis=-2)
+    h[..., 0, :] = g0 + g3
+    h[..., 1, :] = g1 + g2
+    h[..., 2, :] = g1 - g2
+    h[..., 3, :] = g0 - g3
     return (h + 32) >> 6
 
 

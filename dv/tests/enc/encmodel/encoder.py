@@ -490,6 +490,8 @@ class FrameEncoder:
             writer.bits("".join(format(int(value), "08b") for value in samples))
             self.luma_counts[luma] = 16
             self.chroma_counts[chroma] = 16
+            decision.total_coeff = {"luma": self.luma_counts[luma].copy(),
+                                    "chroma_ac": self.chroma_counts[chroma].copy()}
             return writer.length - start
 
         luma_dc, luma_levels, chroma_dc, chroma_ac = decision.levels
@@ -594,6 +596,8 @@ class FrameEncoder:
                     skip_run += 1
                     self.luma_counts[4 * my:4 * my + 4, 4 * mx:4 * mx + 4] = 0
                     self.chroma_counts[:, 2 * my:2 * my + 2, 2 * mx:2 * mx + 2] = 0
+                    decision.total_coeff = {"luma": np.zeros((4, 4), dtype=np.int64),
+                                            "chroma_ac": np.zeros((2, 2, 2), dtype=np.int64)}
                 else:
                     if self.p_frame:
                         writer.ue(skip_run)

@@ -22,6 +22,9 @@ FLAG_CANDIDATE, FLAG_FORCE_INTRA = 1, 2
 REACH_X, REACH_Y = (-128, 127), (-96, 95)
 UNAVAILABLE = np.iinfo(np.int64).max
 
+# Rate of each I4x4 mode given the predicted mode
+MODE_RATE = np.where(np.eye(9, dtype=bool), 1, 4)
+
 SIDE_RECORD = np.dtype([("mv_x", "<i2"), ("mv_y", "<i2"), ("qp_offset", "i1"), ("flags", "u1"),
                         ("reserved", "<u2")])
 
@@ -291,7 +294,7 @@ class FrameEncoder:
             available = intra4x4_modes_available(top, left, corner)
             predicted = self.i4_predicted_mode(mx, my, block, modes)
             costs = satd4(source[y:y + 4, x:x + 4] - predictions)
-            costs = costs + lam * np.where(np.arange(9) == predicted, 1, 4)
+            costs = costs + lam * MODE_RATE[predicted]
             costs = np.where(available, costs, UNAVAILABLE)
             mode = int(np.argmin(costs))
             total += int(costs[mode])

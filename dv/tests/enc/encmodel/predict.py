@@ -93,9 +93,17 @@ def _build_intra4x4_tables():
 I4_INDEX, I4_WEIGHT, I4_ROUND, I4_SHIFT = _build_intra4x4_tables()
 
 
-def intra4x4_modes_available(top, left, corner):
+def _modes_available(top, left, corner):
     return np.array([top, left, True, top, top and left and corner, top and left and corner,
                      top and left and corner, top, left])
+
+
+MODES_AVAILABLE = {(top, left, corner): _modes_available(top, left, corner)
+                   for top in (False, True) for left in (False, True) for corner in (False, True)}
+
+
+def intra4x4_modes_available(top, left, corner):
+    return MODES_AVAILABLE[(bool(top), bool(left), bool(corner))]
 
 
 def intra4x4_predictions(edge, top, left):

@@ -82,3 +82,15 @@ def test_qp_delta_wraps(current, predicted, delta):
 ])
 def test_block_bound_examples(levels, bits):
     assert block_bound(np.array(levels)) == bits
+
+
+def test_bit_limit_assertion_is_live(monkeypatch):
+    """Without the I_PCM fallback, noise at QP 0 must trip the model's own 3,200-bit check"""
+    import encmodel.encoder
+
+    monkeypatch.setattr(encmodel.encoder, "block_bound", lambda levels: 0)
+    rng = np.random.default_rng(2)
+    luma = rng.integers(0, 256, (16, 16), dtype=np.uint8)
+    chroma = rng.integers(0, 256, (8, 16), dtype=np.uint8)
+    with pytest.raises(AssertionError, match="bits"):
+        encode_frame(luma, chroma, regs(width=16, height=16, qp=0))

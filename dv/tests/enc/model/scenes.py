@@ -54,9 +54,23 @@ def code_sequence(frames, check=True):
     for (luma, chroma), regs, side in frames:
         ref = (coded[-1].rec_y, coded[-1].rec_uv) if coded else None
         coded.append(encode_frame(luma, chroma, regs, side=side, ref=ref))
+    for frame in coded:
+        check_stream_bytes(frame.stream)
     if check:
         check_decode(frames[0][1], coded)
     return coded
+
+
+def check_stream_bytes(stream):
+    """Start codes only where slices begin, and every 00 00 03 escapes a byte of at most 03"""
+    assert stream.startswith(b"\x00\x00\x00\x01")
+    for unit in stream.split(b"\x00\x00\x00\x01")[1:]:
+        assert unit and unit[0] in (0x65, 0x61) and unit[-1] != 0
+        for index in range(1, len(unit) - 2):
+            if unit[index] == 0 and unit[index + 1] == 0:
+                assert unit[index + 2] >= 3, unit.hex()
+                if unit[index + 2] == 3:
+                    assert index + 3 < len(unit) and unit[index + 3] <= 3, unit.hex()
 
 
 def check_decode(first_regs, coded):

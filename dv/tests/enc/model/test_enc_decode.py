@@ -7,7 +7,7 @@ from encmodel import (FLAG_CANDIDATE, FLAG_FORCE_INTRA, I4X4, I16X16, I_FRAME, I
                       P_SKIP, side_records, write_pps, write_sps)
 from encmodel.predict import chroma_prediction_inter, luma_prediction
 from h264_decode import decode
-from scenes import check_decode, code_sequence, colour_bars, noise, regs, texture, to_nv12
+from scenes import check_decode, check_stream_bytes, code_sequence, colour_bars, noise, regs, texture, to_nv12
 
 INTRA = (I4X4, I16X16, I_PCM)
 INTER = (P_L0_16X16, P_SKIP)
@@ -397,3 +397,9 @@ def test_random_sequences(seed):
     coded = code_sequence(frames)
     print("seed", seed, f"{width}x{height}", [frame.done for frame in coded])
     assert all(mb.bits <= 3200 for frame in coded for mb in frame.mbs)
+
+
+@pytest.mark.parametrize("payload", ["1100000180", "1100000305", "1100000280", "11000000"])
+def test_stream_byte_check_can_fail(payload):
+    with pytest.raises(AssertionError):
+        check_stream_bytes(bytes.fromhex("0000000165" + payload))

@@ -1262,12 +1262,15 @@ P_Skip from its levels. The blocks b of the MB are its luma blocks (the
 sixteen 4x4 blocks, or for I16x16 the DC block and the sixteen AC blocks),
 the Cb and Cr DC blocks and the eight chroma AC blocks, whether
 ``coded_block_pattern`` codes them or not. For I4x4 the luma levels are
-those kept from the loop. With ``TotalCoeff(b)`` the number of nonzero
-levels of b and ``Big(b)`` the number of its levels of magnitude above 3:
+those kept from the loop. The levels of a block are taken in scan order
+(the order of the level lists of `Transform and quantization`_, the chroma
+DC levels in their 2x2 raster order). With ``TotalCoeff(b)`` the number of nonzero levels
+of b, and, for the level at scan position i, ``Big(b, i)`` the number of
+levels of b at scan positions above i whose magnitude is above 3:
 
 * ``bits(b) = 6`` when ``TotalCoeff(b)`` is 0,
-* ``bits(b) = 25 + 11 * (TotalCoeff(b) - 1) + sum over the nonzero levels
-  of maxlen(|level|, min(6, 1 + Big(b)))`` otherwise,
+* ``bits(b) = 38 + 2 * TotalCoeff(b) + sum over the nonzero levels l(i) of
+  maxlen(|l(i)|, min(6, 1 + Big(b, i)))`` otherwise,
 
 where ``maxlen(a, smax)`` is the largest of ``len(a, s)`` for s from 0 to
 smax, and with ``c = 2a - 1``:
@@ -1276,6 +1279,13 @@ smax, and with ``c = 2a - 1``:
   and 28 otherwise,
 * ``len(a, s)`` for s above 0 is ``(c >> s) + 1 + s`` when ``c >> s`` is
   below 15, and 28 otherwise.
+
+The constant 38 covers ``coeff_token`` (at most 16 bits), ``total_zeros``
+(at most 9) and 13 bits of ``run_before``, whose codes take at most 3 bits
+plus their run, so at most ``2 * TotalCoeff + 13`` bits in all. Levels are
+coded from the highest scan position down, and ``suffixLength`` grows by at
+most one after each level of magnitude above 3, so a level's
+``suffixLength`` is at most ``1 + Big(b, i)``.
 
 The bound is ``192 + sum of bits(b)``. When it exceeds 3,200, the MB is
 coded I_PCM instead of its winner:
@@ -1288,8 +1298,7 @@ coded I_PCM instead of its winner:
 * later MBs see an intra MB that is not I4x4, with a ``TotalCoeff`` of 16
   in every luma and chroma 4x4 block.
 
-The bound is never below the true size. It exceeds 3,200 bits only at very
-low QP.
+The bound is never below the true size of the MB's ``macroblock_layer()``.
 
 Slice data
 ~~~~~~~~~~

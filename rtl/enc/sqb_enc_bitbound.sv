@@ -14,7 +14,7 @@ module sqb_enc_bitbound
     input logic [COEF_W-1:0] in_levels,
     input logic in_chroma_dc,
 
-    // Sum of the block bounds so far, three cycles behind the rows
+    // Sum of the block bounds so far, five cycles behind the rows
     output logic [15:0] total
 );
   localparam int unsigned LEVELS = 16;
@@ -24,16 +24,21 @@ module sqb_enc_bitbound
   localparam int unsigned BLOCK_W = 10;
 
   logic [LEVELS-1:0][MAGNITUDE_W-1:0] magnitude;
-  logic [1:0][2:0] suffix_max;
+  logic [LEVELS-1:0] big;
   logic [1:0][LENGTH_W-1:0] coeffs;
   logic split_q;
   logic valid_q;
-  logic [LEVELS-1:0][LENGTH_W-1:0] length;
+  logic [LEVELS-1:0][MAGNITUDE_W-1:0] magnitude_q;
+  logic [LEVELS-1:0][2:0] suffix_max;
   logic [1:0][LENGTH_W-1:0] coeffs_q;
   logic split_q2;
   logic valid_q2;
-  logic [1:0][BLOCK_W-1:0] block_bits;
+  logic [LEVELS-1:0][LENGTH_W-1:0] length;
+  logic [1:0][LENGTH_W-1:0] coeffs_q2;
+  logic split_q3;
   logic valid_q3;
+  logic [1:0][BLOCK_W-1:0] block_bits;
+  logic valid_q4;
 
   // Code length of magnitude a at suffix length s, for the negative level
   function automatic logic [LENGTH_W-1:0] level_length(logic [MAGNITUDE_W-1:0] value, int suffix);
@@ -55,69 +60,84 @@ module sqb_enc_bitbound
     return LENGTH_W'(28);
   endfunction
 
-  // Magnitudes, nonzero counts and the largest suffix length each block can reach
+  // Magnitudes, levels above 3 and nonzero counts
   always_ff @(posedge clk) begin
     logic [1:0][LENGTH_W-1:0] count;
-    logic [1:0][LENGTH_W-1:0] big;
     count = '0;
-    big   = '0;
     for (int index = 0; index < LEVELS; index++) begin
       logic signed [LEVEL_W-1:0] level;
       logic part;
       level = $signed(in_levels[LEVEL_W*index+:LEVEL_W]);
       magnitude[index] <= MAGNITUDE_W'((level < 0) ? -level : level);
+      big[index] <= (level > 3) || (level < -3);
       part = in_chroma_dc && (index >= 4);
       if (level != 0) begin
         count[part] = count[part] + LENGTH_W'(1);
       end
-      if (level > 3 || level < -3) begin
-        big[part] = big[part] + LENGTH_W'(1);
-      end
-    end
-    for (int part = 0; part < 2; part++) begin
-      suffix_max[part] <= (big[part] >= LENGTH_W'(MAX_SUFFIX - 1)) ? 3'(MAX_SUFFIX) :
-          3'(big[part] + LENGTH_W'(1));
     end
     coeffs  <= count;
     split_q <= in_chroma_dc;
   end
 
-  // Longest code of each level over the suffix lengths its block can reach
+  // Levels are coded from the last scan position down, and the suffix length grows by at most
+  // one after each level above 3, so a level's suffix length is at most one more than the
+  // number of such levels after it in its block
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < LEVELS; index++) begin
+      logic [LENGTH_W-1:0] later;
+      int last;
+      last  = (split_q && index < 4) ? 3 : ((split_q && index < 8) ? 7 : LEVELS - 1);
+      later = '0;
+      for (int other = index + 1; other < LEVELS; other++) begin
+        if (other <= last && big[other]) begin
+          later = later + LENGTH_W'(1);
+        end
+      end
+      suffix_max[index] <= (later >= LENGTH_W'(MAX_SUFFIX - 1)) ? 3'(MAX_SUFFIX) :
+          3'(later + LENGTH_W'(1));
+    end
+    magnitude_q <= magnitude;
+    coeffs_q <= coeffs;
+    split_q2 <= split_q;
+  end
+
+  // Longest code of each level over the suffix lengths it can reach
   always_ff @(posedge clk) begin
     for (int index = 0; index < LEVELS; index++) begin
       logic [LENGTH_W-1:0] longest;
-      logic [2:0] limit;
-      limit   = suffix_max[(split_q&&index>=4)?1 : 0];
       longest = '0;
-      if (magnitude[index] != '0) begin
+      if (magnitude_q[index] != '0) begin
         for (int suffix = 0; suffix <= MAX_SUFFIX; suffix++) begin
-          if (3'(suffix) <= limit && level_length(magnitude[index], suffix) > longest) begin
-            longest = level_length(magnitude[index], suffix);
+          if (3'(suffix) <= suffix_max[index] && level_length(
+                  magnitude_q[index], suffix
+              ) > longest) begin
+            longest = level_length(magnitude_q[index], suffix);
           end
         end
       end
       length[index] <= longest;
     end
-    coeffs_q <= coeffs;
-    split_q2 <= split_q;
+    coeffs_q2 <= coeffs_q;
+    split_q3  <= split_q2;
   end
 
-  // Block bits: 6 for an empty block, else 25 + 11 per further level + the level codes
+  // Block bits: 6 for an empty block, else 38 + 2 per level + the level codes, which covers the
+  // coeff_token, total_zeros and every run_before
   always_ff @(posedge clk) begin
     for (int part = 0; part < 2; part++) begin
       logic [BLOCK_W-1:0] sum;
       sum = '0;
       for (int index = 0; index < LEVELS; index++) begin
-        if (((split_q2 && index >= 4) ? 1 : 0) == part && (!split_q2 || index < 8)) begin
+        if (((split_q3 && index >= 4) ? 1 : 0) == part && (!split_q3 || index < 8)) begin
           sum = sum + BLOCK_W'(length[index]);
         end
       end
-      if (part == 1 && !split_q2) begin
+      if (part == 1 && !split_q3) begin
         block_bits[part] <= '0;
-      end else if (coeffs_q[part] == '0) begin
+      end else if (coeffs_q2[part] == '0) begin
         block_bits[part] <= BLOCK_W'(6);
       end else begin
-        block_bits[part] <= sum + BLOCK_W'(25) + BLOCK_W'(11) * BLOCK_W'(coeffs_q[part] - 1'b1);
+        block_bits[part] <= sum + BLOCK_W'(38) + BLOCK_W'({coeffs_q2[part], 1'b0});
       end
     end
   end
@@ -127,14 +147,16 @@ module sqb_enc_bitbound
       valid_q <= 1'b0;
       valid_q2 <= 1'b0;
       valid_q3 <= 1'b0;
+      valid_q4 <= 1'b0;
       total <= '0;
     end else begin
       valid_q  <= in_valid;
       valid_q2 <= valid_q;
       valid_q3 <= valid_q2;
+      valid_q4 <= valid_q3;
       if (clear) begin
         total <= '0;
-      end else if (valid_q3) begin
+      end else if (valid_q4) begin
         total <= total + 16'(block_bits[0]) + 16'(block_bits[1]);
       end
     end

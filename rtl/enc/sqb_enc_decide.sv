@@ -527,7 +527,7 @@ module sqb_enc_decide
         // Let the bound sums settle
         STATE_BOUND: begin
           bound_wait <= bound_wait + 4'd1;
-          if (bound_wait == 4'd6) begin
+          if (bound_wait == 4'd9) begin
             state <= STATE_WRITE;
             write_row <= pcm_next ? 5'd1 : 5'd0;
           end
@@ -1338,7 +1338,7 @@ module sqb_enc_decide
   end
 
   always_ff @(posedge clk) begin
-    if (state == STATE_BOUND && bound_wait == 4'd6) begin
+    if (state == STATE_BOUND && bound_wait == 4'd9) begin
       pcm <= pcm_next;
       if (pcm_next) begin
         kind <= KIND_PCM;

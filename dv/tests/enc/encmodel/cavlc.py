@@ -88,10 +88,15 @@ def _level_length(magnitude, suffix_length):
 
 
 def block_bound(levels):
-    """Worst-case CAVLC bits of one block from its nonzero levels"""
-    magnitudes = [abs(int(level)) for level in levels if level]
-    if not magnitudes:
+    """Worst-case CAVLC bits of one block from its levels in scan order"""
+    levels = [abs(int(level)) for level in levels]
+    count = sum(1 for value in levels if value)
+    if not count:
         return 6
-    largest_suffix = min(6, 1 + sum(1 for value in magnitudes if value > 3))
-    return 25 + 11 * (len(magnitudes) - 1) + sum(
-        max(_level_length(value, s) for s in range(largest_suffix + 1)) for value in magnitudes)
+    bound = 38 + 2 * count
+    for position, value in enumerate(levels):
+        if value:
+            later_big = sum(1 for other in levels[position + 1:] if other > 3)
+            largest_suffix = min(6, 1 + later_big)
+            bound += max(_level_length(value, s) for s in range(largest_suffix + 1))
+    return bound

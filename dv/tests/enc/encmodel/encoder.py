@@ -420,10 +420,12 @@ class FrameEncoder:
         # Bit bound, then the I_PCM fallback
         chroma_ac_blocks = chroma_ac[:, [0, 0, 1, 1], [0, 1, 0, 1]]
         if kind != P_SKIP:
-            blocks = list(luma_levels) + list(chroma_dc) + list(chroma_ac_blocks.reshape(8, 4, 4))
+            blocks = [block.ravel()[ZIGZAG] for block in luma_levels]
+            blocks += [block.ravel() for block in chroma_dc]
+            blocks += [block.ravel()[ZIGZAG] for block in chroma_ac_blocks.reshape(8, 4, 4)]
             if luma_dc is not None:
-                blocks.append(luma_dc)
-            bound = 192 + sum(block_bound(block.ravel()) for block in blocks)
+                blocks.append(luma_dc.ravel()[ZIGZAG])
+            bound = 192 + sum(block_bound(block) for block in blocks)
             if bound > MB_BITS_LIMIT:
                 decision = MacroblockDecision(address=address, kind=I_PCM, qp=qp, cost=cost)
                 kind = I_PCM

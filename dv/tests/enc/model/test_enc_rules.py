@@ -75,10 +75,11 @@ def test_qp_delta_wraps(current, predicted, delta):
 
 @pytest.mark.parametrize("levels, bits", [
     ([0] * 16, 6),
-    ([1] + [0] * 15, 25 + 2),
-    ([5, -5] + [0] * 14, 25 + 11 + 10 + 10),
-    ([2063] + [0] * 3, 25 + 28),
-    ([1] * 16, 25 + 11 * 15 + 16 * 2),
+    ([1] + [0] * 15, 38 + 2 + 2),
+    ([5, -5] + [0] * 14, 38 + 4 + 10 + 10),
+    ([2063] + [0] * 3, 38 + 2 + 28),
+    ([1] * 16, 38 + 32 + 16 * 2),
+    ([1, 9] + [0] * 14, 38 + 4 + 3 + 19),
 ])
 def test_block_bound_examples(levels, bits):
     assert block_bound(np.array(levels)) == bits

@@ -130,7 +130,7 @@ module sqb_enc_mc
     pipe_empty = !tag_h1.valid && !tag_h2.valid && !tag_v1.valid && !tag_v2.valid &&
         !tag_v3.valid && !tag_v4.valid && !tag_c1.valid;
     for (int stage = 0; stage < WIN_LATENCY; stage++) begin
-      if (tag_t'(tag_line[stage]).valid) begin
+      if (tag_line[stage][$bits(tag_t)-1]) begin
         pipe_empty = 1'b0;
       end
     end

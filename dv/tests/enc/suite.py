@@ -12,6 +12,12 @@ def checkers(unit):
 
 
 ENC_SUITE = [
+    {
+        "name": "enc_model",
+        "block": "enc",
+        "kind": "pytest",
+        "tests": "dv/tests/enc/model",
+    },
     # The transform unit builds alone from its own list
     {
         "name": "enc_tq",

@@ -435,8 +435,8 @@ While ``CTRL.ENABLE`` is set and the block is neither halted nor aborting,
 frame control takes the oldest frame when no frame is running. A frame runs
 until every write of its reconstruction and its stream has its response. It
 then completes: the done record is written and ``INT_STATUS.FRAME_DONE`` is
-set in the same cycle as the last write response arrives, so the frame is in
-memory when you see the interrupt. Only then can the next frame start. Its
+set together, at most 8 cycles after the last write response arrives, so the
+frame is in memory when you see the interrupt. Only then can the next frame start. Its
 first read request follows within 64 cycles when it is already queued. A P
 frame can therefore use the previous frame's reconstruction as its
 reference.
@@ -1690,17 +1690,17 @@ holds, and ``irq`` is high while any bit is set in both.
 Done record and performance counters
 ------------------------------------
 
-When a frame completes, in the cycle of its last write response, the block
-writes ``DONE_STATUS``, ``DONE_BYTES``, ``DONE_SKIP``, ``DONE_INTER``,
+When a frame completes, at most 8 cycles after its last write response, the
+block writes ``DONE_STATUS``, ``DONE_BYTES``, ``DONE_SKIP``, ``DONE_INTER``,
 ``DONE_I16``, ``DONE_I4``, ``DONE_PCM`` and ``DONE_COST`` and sets
 ``INT_STATUS.FRAME_DONE``. The five MB counts add up to ``MB_COLUMNS *
 MB_ROWS``. I_PCM MBs count only in ``DONE_PCM``, whatever candidate they
 replaced. The record holds until the next frame completes, so read it
 before then.
 
-The performance counters are cleared when a frame issues its first read
-request and count until the frame completes or its teardown ends. They then
-hold their values until the next frame starts.
+The performance counters are cleared when frame control takes a frame from
+the queue and count until the frame completes or its teardown ends. They
+then hold their values until the next frame starts.
 
 .. list-table::
    :header-rows: 1
@@ -1709,8 +1709,8 @@ hold their values until the next frame starts.
    * - Counter
      - Counts
    * - ``PERF_CYCLES``
-     - Cycles from the frame's first read request up to and including the
-       cycle of its last write response, or of the end of its teardown.
+     - Cycles from the cycle after frame control takes the frame up to and
+       including the cycle it completes or its teardown ends.
    * - ``PERF_WAIT_FETCH``
      - Cycles in which mode decision was ready to start an MB and waited for
        its source or reference data.

@@ -21,6 +21,7 @@ module sqb_enc_decide
   localparam int unsigned CHROMA_ROWS = MB_SIZE / 2;
   localparam int unsigned SOURCE_READS = ROWS + CHROMA_ROWS;
   localparam int unsigned CANDIDATES = 3;
+  localparam int unsigned CAND_SLOTS = 4;
   localparam int unsigned SATD_SUM_W = 20;
   localparam int unsigned TAG_W = 5;
   localparam int unsigned TAG_CHROMA = 4;
@@ -107,18 +108,18 @@ module sqb_enc_decide
   logic [1:0] setup_step;
 
   // Inter candidates
-  logic [CANDIDATES-1:0] cand_eval;
-  logic [CANDIDATES-1:0] cand_drop;
-  mv_t [CANDIDATES-1:0] cand_mv;
-  logic [CANDIDATES-1:0][COST_W-1:0] cand_cost;
+  logic [CAND_SLOTS-1:0] cand_eval;
+  logic [CAND_SLOTS-1:0] cand_drop;
+  mv_t [CAND_SLOTS-1:0] cand_mv;
+  logic [CAND_SLOTS-1:0][COST_W-1:0] cand_cost;
   logic [1:0] issue_cand;
   logic inter_issuing;
   logic [1:0] rx_cand;
   logic [CANDIDATES-1:0][1:0] issued;
   logic [1:0] issued_count;
   logic [1:0] rx_slot;
-  logic [CANDIDATES-1:0][4:0] cand_blocks;
-  logic [CANDIDATES-1:0][SATD_SUM_W-1:0] cand_satd;
+  logic [CAND_SLOTS-1:0][4:0] cand_blocks;
+  logic [CAND_SLOTS-1:0][SATD_SUM_W-1:0] cand_satd;
   logic inter_done;
 
   // SATD units: one for inter and chroma, one for I16x16 and the I4x4 loop
@@ -162,8 +163,8 @@ module sqb_enc_decide
   logic [3:0] i4_request_mode;
   logic [3:0] i4_rx_mode;
   logic [3:0] i4_satd_count;
-  logic [8:0] i4_avail;
-  logic [8:0][15:0][SAMPLE_W-1:0] i4_preds;
+  logic [15:0] i4_avail;
+  logic [15:0][15:0][SAMPLE_W-1:0] i4_preds;
   logic [3:0] i4_best_mode;
   logic [COST_W-1:0] i4_best_cost;
   logic i4_best_found;
@@ -228,7 +229,7 @@ module sqb_enc_decide
   logic unused_fields;
   tq_kind_e tq_final_kind;
 
-  logic [CANDIDATES-1:0] cand_done;
+  logic [CAND_SLOTS-1:0] cand_done;
   logic final_mc;
   logic i16_requesting;
   logic i4_requesting;
@@ -477,8 +478,8 @@ module sqb_enc_decide
             wanted[2] = inter && frame.cfg.side_enable && side_rec.flags[SIDE_FLAG_VALID] &&
                 frame.cfg.mode_enable[MODE_EXTERNAL] && (side_rec.mv != mv_skip) &&
                 (side_rec.mv != '0);
-            cand_mv <= vectors;
             for (int index = 0; index < CANDIDATES; index++) begin
+              cand_mv[index]   <= vectors[index];
               cand_eval[index] <= wanted[index] && in_reach(vectors[index]);
               cand_drop[index] <= wanted[index] && !in_reach(vectors[index]);
             end
@@ -608,6 +609,7 @@ module sqb_enc_decide
   assign rx_cand = issued[rx_slot];
 
   always_comb begin
+    cand_done = '1;
     for (int index = 0; index < CANDIDATES; index++) begin
       cand_done[index] = !cand_eval[index] || (cand_blocks[index] == 5'd16);
     end
@@ -616,6 +618,7 @@ module sqb_enc_decide
   assign inter_done = &cand_done && !inter_issuing;
 
   always_comb begin
+    cand_cost = '0;
     for (int index = 0; index < CANDIDATES; index++) begin
       logic signed [MV_W:0] dx;
       logic signed [MV_W:0] dy;

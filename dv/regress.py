@@ -90,7 +90,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, min(8, os.cpu_count() or 2)))
     parser.add_argument("--only", help="run entries whose name contains this text")
     parser.add_argument("--tier", default="ci", help="ci or all")
-    parser.add_argument("--block", default=os.environ.get("BLOCK", "all"), choices=["all", "bnn", "hdr"])
+    parser.add_argument("--block", default=os.environ.get("BLOCK", "all"), choices=["all", "bnn", "hdr", "enc"])
     parser.add_argument("--coverage", action="store_true",
                         help="measure line and branch coverage (Verilator only)")
     args = parser.parse_args()

@@ -6,6 +6,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from hdr.suite import HDR_SUITE  # noqa: E402
+from enc.suite import ENC_SUITE  # noqa: E402
 
 DEFAULT = ["rtl/sqb_default.f", "rtl/macro_models.f"]
 
@@ -212,3 +213,4 @@ SUITE = [
 for _entry in SUITE:
     _entry.setdefault("block", "bnn")
 SUITE += HDR_SUITE
+SUITE += ENC_SUITE

@@ -1,0 +1,32 @@
+// Stream writer checker binding
+
+bind sqb_enc_stream sqb_enc_stream_chk u_stream_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start        (frame.start),
+    .stop         (frame.stop),
+    .out_size     (frame.cfg.out_size),
+    .bits_valid   (bits.valid),
+    .bits_ready   (bits.ready),
+    .bits_op      (bits.op),
+    .bits_code    (bits.code),
+    .bits_length  (bits.length),
+    .bits_first_mb(bits.first_mb),
+    .byte_valid   (ep_out_take && !ep_flush),
+    .byte_data    (ep_out_byte),
+    .byte_raw     (ep_raw),
+    .byte_stored  (byte_store),
+    .buffer_push  (fifo_in_valid && fifo_in_ready),
+    .buffer_strb  (push_strb),
+    .fill         (fill),
+    .stream_bytes (stat.stream_bytes),
+    .beat_valid   (out.beat_valid),
+    .beat_ready   (out.beat_ready),
+    .beat_data    (out.beat_data),
+    .beat_strb    (out.beat_strb),
+    .beat_last    (out.beat_last),
+    .overflow     (out.overflow),
+    .flushed      (out.flushed),
+    .discard      (discard),
+    .header_idle  (head_state == HEAD_IDLE)
+);

@@ -1,0 +1,37 @@
+"""Encoder block regression entries"""
+
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+
+
+def checkers(*units):
+    """Checker and bind files of the named units"""
+    folder = ROOT / "dv" / "tests" / "enc" / "checkers"
+    files = sorted(f for unit in units for f in folder.glob(f"sqb_enc_{unit}_*.sv"))
+    return [str(f.relative_to(ROOT)) for f in files]
+
+
+def unit(name, top):
+    """A unit testbench entry, built from the unit's own file list"""
+    return {
+        "name": f"enc_{name}",
+        "block": "enc",
+        "tests": f"dv/tests/enc/unit/{name}/test_{name}.py",
+        "top": top,
+        "filelists": [f"rtl/enc/{name}.f", "rtl/macro_models.f"],
+        "sources": checkers(name) + [f"dv/tests/enc/unit/{name}/{top}.sv"],
+    }
+
+
+ENC_SUITE = [
+    # Entropy coder and stream writer, each alone
+    {**unit("cavlc", "sqb_enc_cavlc_tb"), "random_init": "sqb_enc_cavlc_tb"},
+    {**unit("stream", "sqb_enc_stream_tb"), "random_init": "sqb_enc_stream_tb"},
+    {
+        "name": "enc_cavlc_writer",
+        "block": "enc",
+        "kind": "pytest",
+        "tests": "dv/tests/enc/unit/cavlc/test_cavlc_ref.py",
+    },
+]

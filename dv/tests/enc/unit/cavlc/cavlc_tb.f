@@ -1,1 +1,0 @@
--f rtl/enc/cavlc.f

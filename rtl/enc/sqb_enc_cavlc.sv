@@ -21,6 +21,10 @@ module sqb_enc_cavlc
   localparam int unsigned STEP_CR_DC = 18;
   localparam int unsigned STEP_CHROMA_AC = 19;
   localparam int unsigned STORE_W = 8 * COUNT_W;
+  localparam int unsigned STORE_BANK_DEPTH = (MAX_MB_COLS > 64) ? 64 : MAX_MB_COLS;
+  localparam int unsigned STORE_BANKS = MAX_MB_COLS / STORE_BANK_DEPTH;
+  localparam int unsigned STORE_ADDR_W = $clog2(STORE_BANK_DEPTH);
+  localparam int unsigned STORE_BANK_W = (STORE_BANKS > 1) ? $clog2(STORE_BANKS) : 1;
   localparam int unsigned PUSH_W = 3 + CODE_W + CODE_LEN_W + MB_ADDR_W + 1;
   localparam int unsigned PCM_WORDS = COEF_W / CODE_W;
   localparam int unsigned SKIP_RUN_W = MB_ADDR_W + 1;
@@ -105,6 +109,10 @@ module sqb_enc_cavlc
   logic store_write;
   logic [STORE_W-1:0] store_write_data;
   logic [STORE_W-1:0] store_read_data;
+  logic [STORE_BANKS-1:0][STORE_W-1:0] store_bank_data;
+  logic [STORE_BANK_W-1:0] store_bank;
+  logic [STORE_BANK_W-1:0] store_read_bank;
+  logic [STORE_ADDR_W-1:0] store_addr;
   logic [3:0][COUNT_W-1:0] above_luma;
   logic [1:0][1:0][COUNT_W-1:0] above_chroma;
   logic [3:0][COUNT_W-1:0] left_luma;
@@ -167,22 +175,39 @@ module sqb_enc_cavlc
       .read_data (buffer_data)
   );
 
-  // Neighbour counts of the MB row above, one entry per MB column
-  sqb_ram_2p #(
-      .DEPTH(MAX_MB_COLS),
-      .WIDTH(STORE_W)
-  ) u_store (
-      .clk       (clk),
-      .write     (store_write),
-      .write_addr(mb_x),
-      .write_data(store_write_data),
-      .read      (store_read),
-      .read_addr (mb_x),
-      .read_data (store_read_data)
-  );
+  // Neighbour counts of the MB row above, one entry per MB column, in two banks of 64 columns so
+  // that each bank maps to a register file
+  for (genvar bank = 0; bank < STORE_BANKS; bank++) begin : g_store
+    sqb_ram_2p #(
+        .DEPTH(STORE_BANK_DEPTH),
+        .WIDTH(STORE_W)
+    ) u_store (
+        .clk       (clk),
+        .write     (store_write && (store_bank == bank)),
+        .write_addr(store_addr),
+        .write_data(store_write_data),
+        .read      (store_read && (store_bank == bank)),
+        .read_addr (store_addr),
+        .read_data (store_bank_data[bank])
+    );
+  end
+
+  if (STORE_BANKS > 1) begin : g_bank_select
+    assign store_bank = mb_x[MB_COL_W-1:STORE_ADDR_W];
+  end else begin : g_one_bank
+    assign store_bank = '0;
+  end
+  assign store_addr = STORE_ADDR_W'(mb_x);
+
+  always_ff @(posedge clk) begin
+    if (store_read) begin
+      store_read_bank <= store_bank;
+    end
+  end
+  assign store_read_data = store_bank_data[store_read_bank];
 
   // Read the header row and the counts above when a coded MB waits
-  assign store_read  = (state == MB_IDLE) && (filled != '0) && !frame.stop;
+  assign store_read = (state == MB_IDLE) && (filled != '0) && !frame.stop;
   assign store_write = (state == MB_DONE) && advance;
 
   always_comb begin

@@ -32,6 +32,7 @@ module sqb_enc_stream
     HEAD_SLICE_TYPE,
     HEAD_PPS,
     HEAD_FRAME_NUM,
+    HEAD_IDR_ZEROS,
     HEAD_IDR_ID,
     HEAD_REF_FLAGS,
     HEAD_MARKING,
@@ -52,6 +53,12 @@ module sqb_enc_stream
   logic is_idr;
   logic is_p;
   vlc_t head_code;
+  vlc_t first_mb_code;
+  vlc_t pps_code;
+  vlc_t qp_code;
+  logic [16:0] idr_number;
+  logic [16:0] idr_number_next;
+  logic [4:0] idr_top;
 
   logic discard;
   logic overflow;
@@ -135,9 +142,10 @@ module sqb_enc_stream
         HEAD_PPS: if (pack_take) head_state <= HEAD_FRAME_NUM;
         HEAD_FRAME_NUM: begin
           if (pack_take) begin
-            head_state <= is_idr ? HEAD_IDR_ID : (is_p ? HEAD_REF_FLAGS : HEAD_MARKING);
+            head_state <= is_idr ? HEAD_IDR_ZEROS : (is_p ? HEAD_REF_FLAGS : HEAD_MARKING);
           end
         end
+        HEAD_IDR_ZEROS: if (pack_take) head_state <= HEAD_IDR_ID;
         HEAD_IDR_ID: if (pack_take) head_state <= HEAD_MARKING;
         HEAD_REF_FLAGS: if (pack_take) head_state <= HEAD_MARKING;
         HEAD_MARKING: if (pack_take) head_state <= HEAD_QP_DELTA;
@@ -147,6 +155,22 @@ module sqb_enc_stream
       endcase
     end
   end
+
+  // Form the field codes ahead from settings that hold through the frame. idr_pic_id can need
+  // 33 bits, so its leading zeros go out as a code of their own.
+  always_ff @(posedge clk) begin
+    first_mb_code <= ue_code(UE_W'(first_mb));
+    pps_code <= ue_code(UE_W'(frame.cfg.pps_id));
+    qp_code <= se_code(UE_W'($signed({1'b0, frame.cfg.qp}) - $signed({1'b0, SLICE_QP})));
+    idr_number <= {1'b0, frame.cfg.idr_pic_id} + 17'd1;
+    idr_top <= '0;
+    for (int b = 0; b < 17; b++) begin
+      if (idr_number_next[b]) begin
+        idr_top <= 5'(b);
+      end
+    end
+  end
+  assign idr_number_next = {1'b0, frame.cfg.idr_pic_id} + 17'd1;
 
   // Form the code of each header field
   always_comb begin
@@ -160,19 +184,21 @@ module sqb_enc_stream
         head_code.code   = CODE_W'(is_idr ? NAL_IDR : NAL_SLICE);
         head_code.length = CODE_LEN_W'(8);
       end
-      HEAD_FIRST_MB: head_code = ue_code(UE_W'(first_mb));
+      HEAD_FIRST_MB: head_code = first_mb_code;
       HEAD_SLICE_TYPE: head_code = ue_code(is_p ? UE_W'(5) : UE_W'(7));
-      HEAD_PPS: head_code = ue_code(UE_W'(frame.cfg.pps_id));
+      HEAD_PPS: head_code = pps_code;
       HEAD_FRAME_NUM: begin
         head_code.code   = CODE_W'(frame.cfg.frame_num);
         head_code.length = CODE_LEN_W'(frame.cfg.log2_max_frame_num);
       end
-      HEAD_IDR_ID: head_code = ue_code(UE_W'(frame.cfg.idr_pic_id));
+      HEAD_IDR_ZEROS: head_code.length = CODE_LEN_W'(idr_top);
+      HEAD_IDR_ID: begin
+        head_code.code   = CODE_W'(idr_number);
+        head_code.length = CODE_LEN_W'(idr_top) + CODE_LEN_W'(1);
+      end
       HEAD_REF_FLAGS: head_code.length = CODE_LEN_W'(2);
       HEAD_MARKING: head_code.length = is_idr ? CODE_LEN_W'(2) : CODE_LEN_W'(1);
-      HEAD_QP_DELTA: begin
-        head_code = se_code(UE_W'($signed({1'b0, frame.cfg.qp}) - $signed({1'b0, SLICE_QP})));
-      end
+      HEAD_QP_DELTA: head_code = qp_code;
       HEAD_DEBLOCK: head_code = ue_code(UE_W'(1));
       default: head_code = '0;
     endcase

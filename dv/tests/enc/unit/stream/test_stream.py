@@ -182,7 +182,8 @@ def frame_cfg(rng, frame_type):
     log2 = rng.randrange(4, 17)
     return {"type": frame_type, "qp": rng.randrange(52), "pps_id": rng.randrange(256),
             "frame_num": 0 if frame_type == "IDR" else rng.randrange(1 << log2),
-            "log2_max_frame_num": log2, "idr_pic_id": rng.randrange(1 << 15)}
+            "log2_max_frame_num": log2,
+            "idr_pic_id": rng.choice([0, 1, 32766, 32767, 65534, 65535, rng.randrange(1 << 16)])}
 
 
 def zero_heavy_items(rng, slices=3):

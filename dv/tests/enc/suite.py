@@ -5,10 +5,23 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[3]
 
 
-def checkers(unit):
-    """Checker and bind files of one unit"""
+def checkers(*units):
+    """Checker and bind files of the named units"""
     folder = ROOT / "dv" / "tests" / "enc" / "checkers"
-    return [str(f.relative_to(ROOT)) for f in sorted(folder.glob(f"sqb_enc_{unit}_*.sv"))]
+    files = sorted(f for unit in units for f in folder.glob(f"sqb_enc_{unit}_*.sv"))
+    return [str(f.relative_to(ROOT)) for f in files]
+
+
+def unit(name, top):
+    """A unit testbench entry, built from the unit's own file list"""
+    return {
+        "name": f"enc_{name}",
+        "block": "enc",
+        "tests": f"dv/tests/enc/unit/{name}/test_{name}.py",
+        "top": top,
+        "filelists": [f"rtl/enc/{name}.f", "rtl/macro_models.f"],
+        "sources": checkers(name) + [f"dv/tests/enc/unit/{name}/{top}.sv"],
+    }
 
 
 ENC_SUITE = [
@@ -18,14 +31,14 @@ ENC_SUITE = [
         "kind": "pytest",
         "tests": "dv/tests/enc/model",
     },
-    # The transform unit builds alone from its own list
+    # Transform unit, entropy coder and stream writer, each alone
+    {**unit("tq", "sqb_enc_tq_tb"), "random_init": "sqb_enc_tq"},
+    {**unit("cavlc", "sqb_enc_cavlc_tb"), "random_init": "sqb_enc_cavlc_tb"},
+    {**unit("stream", "sqb_enc_stream_tb"), "random_init": "sqb_enc_stream_tb"},
     {
-        "name": "enc_tq",
+        "name": "enc_cavlc_writer",
         "block": "enc",
-        "tests": "dv/tests/enc/unit/tq/test_tq.py",
-        "top": "sqb_enc_tq_tb",
-        "filelists": ["rtl/enc/tq.f", "rtl/macro_models.f"],
-        "sources": checkers("tq") + ["dv/tests/enc/unit/tq/sqb_enc_tq_tb.sv"],
-        "random_init": "sqb_enc_tq",
+        "kind": "pytest",
+        "tests": "dv/tests/enc/unit/cavlc/test_cavlc_ref.py",
     },
 ]

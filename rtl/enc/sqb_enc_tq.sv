@@ -89,8 +89,13 @@ module sqb_enc_tq
   logic live;
   logic replay;
   logic inv_in_valid;
-  logic signed [15:0][LVL_W-1:0] inv_in_level;
-  logic signed [DEQ_W-1:0] inv_in_dc;
+  logic signed [DEQ_W-1:0] hold_dc;
+  core_mode_e live_mode;
+  core_mode_e hold_mode;
+  logic signed [15:0][INV_W-1:0] live_coef;
+  logic signed [15:0][INV_W-1:0] hold_coef;
+  core_mode_e inv_in_mode;
+  logic signed [15:0][INV_W-1:0] inv_in_coef;
   tag_t inv_in_tag;
   logic inv_valid;
   logic signed [15:0][INV_W-1:0] inv_data;
@@ -355,28 +360,45 @@ module sqb_enc_tq
   assign hold_pop = replay;
   assign inv_in_valid = live || replay;
 
+  // Dequantize both candidates and choose after the multiply, to keep the choice off the path
   always_comb begin
-    if (live) begin
-      inv_in_level = quant_level;
-      inv_in_tag = quant_tag;
-      inv_in_dc = '0;
+    if (hold_group == 1'(LUMA)) begin
+      hold_dc = luma_dc_value[luma_dc_index(hold_tag.block[3:0])];
     end else begin
-      inv_in_level = hold_level;
-      inv_in_tag = hold_tag;
-      if (hold_group == 1'(LUMA)) begin
-        inv_in_dc = luma_dc_value[luma_dc_index(hold_tag.block[3:0])];
-      end else begin
-        inv_in_dc = chroma_dc_value[3'(hold_tag.block - BLOCK_W'(FIRST_CHROMA_BLOCK))];
-      end
+      hold_dc = chroma_dc_value[3'(hold_tag.block - BLOCK_W'(FIRST_CHROMA_BLOCK))];
     end
   end
+
+  sqb_enc_tq_deq u_deq_live (
+      .in_level (quant_level),
+      .in_dc    ('0),
+      .in_shape (quant_tag.shape),
+      .in_qp_div(quant_tag.qp_div),
+      .in_qp_rem(quant_tag.qp_rem),
+      .out_mode (live_mode),
+      .out_data (live_coef)
+  );
+
+  sqb_enc_tq_deq u_deq_hold (
+      .in_level (hold_level),
+      .in_dc    (hold_dc),
+      .in_shape (hold_tag.shape),
+      .in_qp_div(hold_tag.qp_div),
+      .in_qp_rem(hold_tag.qp_rem),
+      .out_mode (hold_mode),
+      .out_data (hold_coef)
+  );
+
+  assign inv_in_mode = live ? live_mode : hold_mode;
+  assign inv_in_coef = live ? live_coef : hold_coef;
+  assign inv_in_tag = live ? quant_tag : hold_tag;
 
   sqb_enc_tq_inv u_inv (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (inv_in_valid),
-      .in_level (inv_in_level),
-      .in_dc    (inv_in_dc),
+      .in_mode  (inv_in_mode),
+      .in_data  (inv_in_coef),
       .in_tag   (inv_in_tag),
       .out_valid(inv_valid),
       .out_data (inv_data),

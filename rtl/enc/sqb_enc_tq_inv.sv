@@ -1,4 +1,4 @@
-// Dequantizer and inverse 4x4 transform core
+// Inverse 4x4 transform core
 
 module sqb_enc_tq_inv
   import sqb_enc_tq_pkg::*;
@@ -6,16 +6,13 @@ module sqb_enc_tq_inv
     input logic clk,
     input logic rst_n,
     input logic in_valid,
-    input logic signed [15:0][LVL_W-1:0] in_level,
-    input logic signed [DEQ_W-1:0] in_dc,
+    input core_mode_e in_mode,
+    input logic signed [15:0][INV_W-1:0] in_data,
     input tag_t in_tag,
     output logic out_valid,
     output logic signed [15:0][INV_W-1:0] out_data,
     output tag_t out_tag
 );
-  localparam int unsigned PRODUCT_W = LVL_W + 6;
-  localparam int unsigned SHIFTED_W = PRODUCT_W + 8;
-
   typedef logic signed [3:0][INV_W-1:0] vector_t;
 
   logic deq_valid;
@@ -28,10 +25,8 @@ module sqb_enc_tq_inv
   logic signed [15:0][INV_W-1:0] row_data;
   tag_t row_tag;
 
-  logic signed [15:0][INV_W-1:0] deq_next;
   logic signed [15:0][INV_W-1:0] row_next;
   logic signed [15:0][INV_W-1:0] column_next;
-  core_mode_e mode_next;
 
   // One inverse 4-point butterfly: the integer transform, the Hadamard or a pass
   function automatic vector_t butterfly(vector_t d, core_mode_e mode);
@@ -57,48 +52,6 @@ module sqb_enc_tq_inv
     return f;
   endfunction
 
-  // Scale levels, or place the DC value, or take the chroma DC 2x2 transform
-  always_comb begin
-    deq_next = '0;
-    mode_next = CORE_TRANSFORM;
-    case (in_tag.shape)
-      SHAPE_LUMA_DC: begin
-        mode_next = CORE_HADAMARD;
-        for (int position = 0; position < 16; position++) begin
-          deq_next[position] = INV_W'($signed(in_level[position]));
-        end
-      end
-      SHAPE_CHROMA_DC: begin
-        mode_next = CORE_BYPASS;
-        for (int component = 0; component < 2; component++) begin
-          logic signed [INV_W-1:0] c0;
-          logic signed [INV_W-1:0] c1;
-          logic signed [INV_W-1:0] c2;
-          logic signed [INV_W-1:0] c3;
-          c0 = INV_W'($signed(in_level[4*component]));
-          c1 = INV_W'($signed(in_level[4*component+1]));
-          c2 = INV_W'($signed(in_level[4*component+2]));
-          c3 = INV_W'($signed(in_level[4*component+3]));
-          deq_next[4*component] = c0 + c1 + c2 + c3;
-          deq_next[4*component+1] = c0 - c1 + c2 - c3;
-          deq_next[4*component+2] = c0 + c1 - c2 - c3;
-          deq_next[4*component+3] = c0 - c1 - c2 + c3;
-        end
-      end
-      default: begin
-        for (int position = 0; position < 16; position++) begin
-          logic signed [PRODUCT_W-1:0] product;
-          logic signed [DEQ_W-1:0] scaled;
-          product = $signed(in_level[position]) *
-              $signed({1'b0, NORM[in_tag.qp_rem][position_class(position[2], position[0])]});
-          scaled = DEQ_W'(SHIFTED_W'(product) <<< in_tag.qp_div);
-          deq_next[position] = INV_W'(scaled);
-        end
-        if (in_tag.shape == SHAPE_AC) deq_next[0] = INV_W'(in_dc);
-      end
-    endcase
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       deq_valid <= 1'b0;
@@ -112,8 +65,8 @@ module sqb_enc_tq_inv
   end
 
   always_ff @(posedge clk) begin
-    deq_mode <= mode_next;
-    deq_data <= deq_next;
+    deq_mode <= in_mode;
+    deq_data <= in_data;
     deq_tag <= in_tag;
   end
 

@@ -47,47 +47,54 @@ package sqb_enc_tq_pkg;
     logic [15:0][SAMPLE_W-1:0] pred;
   } tag_t;
 
-  // QP / 6 and QP % 6
-  localparam logic [QDIV_W-1:0] QP_DIV[52] = '{
+  // QP / 6 and QP % 6, padded to a power of two with entries that a legal QP never reads
+  localparam logic [QDIV_W-1:0] QP_DIV[64] = '{
       0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 2, 2, 2, 2, 2, 2, 3, 3, 3, 3, 3, 3, 4, 4, 4, 4, 4, 4, 5,
-      5, 5, 5, 5, 5, 6, 6, 6, 6, 6, 6, 7, 7, 7, 7, 7, 7, 8, 8, 8, 8
+      5, 5, 5, 5, 5, 6, 6, 6, 6, 6, 6, 7, 7, 7, 7, 7, 7, 8, 8, 8, 8,
+      0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0
   };
-  localparam logic [QREM_W-1:0] QP_REM[52] = '{
+  localparam logic [QREM_W-1:0] QP_REM[64] = '{
       0, 1, 2, 3, 4, 5, 0, 1, 2, 3, 4, 5, 0, 1, 2, 3, 4, 5, 0, 1, 2, 3, 4, 5, 0, 1, 2, 3, 4, 5, 0,
-      1, 2, 3, 4, 5, 0, 1, 2, 3, 4, 5, 0, 1, 2, 3, 4, 5, 0, 1, 2, 3
+      1, 2, 3, 4, 5, 0, 1, 2, 3, 4, 5, 0, 1, 2, 3, 4, 5, 0, 1, 2, 3,
+      0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0
   };
 
-  // Chroma QP over the clipped index (ITU-T H.264, Table 8-15)
-  localparam logic [QP_W-1:0] CHROMA_QP[52] = '{
+  // Chroma QP over the clipped index (ITU-T H.264, Table 8-15), padded likewise
+  localparam logic [QP_W-1:0] CHROMA_QP[64] = '{
       0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25,
       26, 27, 28, 29, 29, 30, 31, 32, 32, 33, 34, 34, 35, 35, 36, 36, 37, 37, 37, 38, 38, 38, 39,
-      39, 39, 39
+      39, 39, 39,
+      0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0
   };
 
-  // Forward multipliers by QP % 6 and position class
-  localparam logic [2:0][MF_W-1:0] MF[6] = '{
+  // Forward multipliers by QP % 6 and position class, padded with unused rows
+  localparam logic [2:0][MF_W-1:0] MF[8] = '{
       '{14'd8066, 14'd5243, 14'd13107},
       '{14'd7490, 14'd4660, 14'd11916},
       '{14'd6554, 14'd4194, 14'd10082},
       '{14'd5825, 14'd3647, 14'd9362},
       '{14'd5243, 14'd3355, 14'd8192},
-      '{14'd4559, 14'd2893, 14'd7282}
+      '{14'd4559, 14'd2893, 14'd7282},
+      '{14'd0, 14'd0, 14'd0},
+      '{14'd0, 14'd0, 14'd0}
   };
 
   // Dequantization scale by QP % 6 and position class (ITU-T H.264, 8.5.9)
-  localparam logic [2:0][4:0] NORM[6] = '{
+  localparam logic [2:0][4:0] NORM[8] = '{
       '{5'd13, 5'd16, 5'd10},
       '{5'd14, 5'd18, 5'd11},
       '{5'd16, 5'd20, 5'd13},
       '{5'd18, 5'd23, 5'd14},
       '{5'd20, 5'd25, 5'd16},
-      '{5'd23, 5'd29, 5'd18}
+      '{5'd23, 5'd29, 5'd18},
+      '{5'd0, 5'd0, 5'd0},
+      '{5'd0, 5'd0, 5'd0}
   };
 
   // Rounding offsets floor(2^(15 + k) / 6); intra and the DC shift step k up
-  localparam logic [22:0] ROUND[11] = '{
+  localparam logic [22:0] ROUND[16] = '{
       23'd5461, 23'd10922, 23'd21845, 23'd43690, 23'd87381, 23'd174762, 23'd349525,
-      23'd699050, 23'd1398101, 23'd2796202, 23'd5592405
+      23'd699050, 23'd1398101, 23'd2796202, 23'd5592405, 23'd0, 23'd0, 23'd0, 23'd0, 23'd0
   };
 
   // Raster position of each scan position (ITU-T H.264, Table 8-13, frame scan)

@@ -17,6 +17,7 @@ module sqb_enc_tq_quant
   localparam int unsigned BASE_SHIFT = 15;
   localparam int unsigned ROUND_W = 23;
   localparam int unsigned ROUND_INDEX_W = 4;
+  localparam int unsigned TREE_LEVELS = 6;
 
   // Magnitude stage
   logic mag_valid;
@@ -30,7 +31,8 @@ module sqb_enc_tq_quant
   // Multiply stage
   logic product_valid;
   tag_t product_tag;
-  logic [15:0][PROD_W-1:0] product;
+  logic [15:0][PROD_W-1:0] product_sum;
+  logic [15:0][PROD_W-1:0] product_carry;
   logic [15:0] product_negative;
   logic [ROUND_W-1:0] product_round;
   logic [SHIFT_W-1:0] product_shift;
@@ -46,6 +48,38 @@ module sqb_enc_tq_quant
   logic [15:0][MAG_W-1:0] mag_next;
   logic [15:0][MF_W-1:0] mf_next;
   logic [15:0][LVL_W-1:0] level_next;
+
+  // Multiply into a sum and a carry word through a tree of 3:2 compressors. The carry-propagate
+  // add is left to the next stage, because a full multiply with its final add misses the clock.
+  function automatic logic [1:0][PROD_W-1:0] multiply(logic [MAG_W-1:0] value,
+                                                      logic [MF_W-1:0] multiplier);
+    logic [MF_W-1:0][PROD_W-1:0] rows;
+    logic [MF_W-1:0][PROD_W-1:0] next_rows;
+    int count;
+    int next_count;
+    for (int bit_index = 0; bit_index < MF_W; bit_index++) begin
+      rows[bit_index] = multiplier[bit_index] ? (PROD_W'(value) << bit_index) : '0;
+    end
+    count = MF_W;
+    for (int level = 0; level < TREE_LEVELS; level++) begin
+      next_rows = '0;
+      next_count = 0;
+      for (int row = 0; row < MF_W; row++) begin
+        if ((row % 3 == 0) && (row + 2 < count)) begin
+          next_rows[next_count] = rows[row] ^ rows[row+1] ^ rows[row+2];
+          next_rows[next_count+1] = ((rows[row] & rows[row+1]) | (rows[row] & rows[row+2]) |
+                                     (rows[row+1] & rows[row+2])) << 1;
+          next_count = next_count + 2;
+        end else if ((row >= count - count % 3) && (row < count)) begin
+          next_rows[next_count] = rows[row];
+          next_count = next_count + 1;
+        end
+      end
+      rows = next_rows;
+      count = next_count;
+    end
+    return {rows[1], rows[0]};
+  endfunction
 
   assign in_dc = (in_tag.shape == SHAPE_LUMA_DC) || (in_tag.shape == SHAPE_CHROMA_DC);
 
@@ -91,18 +125,18 @@ module sqb_enc_tq_quant
   always_ff @(posedge clk) begin
     product_tag <= mag_tag;
     for (int position = 0; position < 16; position++) begin
-      product[position] <= PROD_W'(mag[position] * mag_mf[position]);
+      {product_carry[position], product_sum[position]} <= multiply(mag[position], mag_mf[position]);
     end
     product_negative <= mag_negative;
     product_round <= ROUND[mag_round_index];
     product_shift <= mag_shift;
   end
 
-  // Add the rounding offset
+  // Add the carry word and the rounding offset
   always_ff @(posedge clk) begin
     sum_tag <= product_tag;
     for (int position = 0; position < 16; position++) begin
-      sum[position] <= product[position] + PROD_W'(product_round);
+      sum[position] <= product_sum[position] + product_carry[position] + PROD_W'(product_round);
     end
     sum_negative <= product_negative;
     sum_shift <= product_shift;

@@ -6,5 +6,6 @@ rtl/enc/sqb_enc_frame_if.sv
 rtl/enc/sqb_enc_tq_if.sv
 rtl/enc/sqb_enc_tq_fwd.sv
 rtl/enc/sqb_enc_tq_quant.sv
+rtl/enc/sqb_enc_tq_deq.sv
 rtl/enc/sqb_enc_tq_inv.sv
 rtl/enc/sqb_enc_tq.sv

@@ -18,6 +18,7 @@ module sqb_enc_tq
   localparam logic signed [QP_W+1:0] QP_INDEX_MAX = 51;
   localparam int unsigned DC_LUMA_SHIFT = 6;
   localparam int unsigned DC_CHROMA_SHIFT = 5;
+  localparam int unsigned SHIFT_W = 3;
   localparam int unsigned REC_ROUND = 32;
   localparam int unsigned REC_SHIFT = 6;
   localparam logic signed [INV_W-1:0] SAMPLE_MAX = 255;
@@ -104,8 +105,18 @@ module sqb_enc_tq
   // DC scaling
   logic scale_valid;
   logic scale_group;
-  logic [QDIV_W-1:0] scale_qp_div;
+  logic [SHIFT_W-1:0] scale_shift_left;
+  logic [SHIFT_W-1:0] scale_shift_right;
+  logic [SCALE_W-1:0] scale_addend;
   logic signed [15:0][SCALE_W-1:0] scale_product;
+  logic [SHIFT_W-1:0] shift_left_next;
+  logic [SHIFT_W-1:0] shift_right_next;
+  logic [SCALE_W-1:0] addend_next;
+  logic round_valid;
+  logic round_group;
+  logic [SHIFT_W-1:0] round_shift_left;
+  logic [SHIFT_W-1:0] round_shift_right;
+  logic signed [15:0][SCALE_W-1:0] round_sum;
 
   // Outputs
   logic [15:0][SAMPLE_W-1:0] rec_next;
@@ -432,47 +443,65 @@ module sqb_enc_tq
     tq.rec_last <= inv_tag.last;
   end
 
-  // Multiply the DC block by its level scale
+  // Multiply the DC block by its level scale and set up its rounding and shifts
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scale_valid <= 1'b0;
+      round_valid <= 1'b0;
     end else begin
       scale_valid <= inv_valid && ((inv_tag.shape == SHAPE_LUMA_DC) ||
           (inv_tag.shape == SHAPE_CHROMA_DC));
+      round_valid <= scale_valid;
+    end
+  end
+
+  always_comb begin
+    shift_left_next = '0;
+    shift_right_next = '0;
+    addend_next = '0;
+    if (inv_tag.shape == SHAPE_LUMA_DC) begin
+      if (inv_tag.qp_div >= QDIV_W'(DC_LUMA_SHIFT)) begin
+        shift_left_next = SHIFT_W'(inv_tag.qp_div - QDIV_W'(DC_LUMA_SHIFT));
+      end else begin
+        shift_right_next = SHIFT_W'(QDIV_W'(DC_LUMA_SHIFT) - inv_tag.qp_div);
+        addend_next = SCALE_W'(1) << (QDIV_W'(DC_LUMA_SHIFT - 1) - inv_tag.qp_div);
+      end
+    end else if (inv_tag.qp_div >= QDIV_W'(DC_CHROMA_SHIFT)) begin
+      shift_left_next = SHIFT_W'(inv_tag.qp_div - QDIV_W'(DC_CHROMA_SHIFT));
+    end else begin
+      shift_right_next = SHIFT_W'(QDIV_W'(DC_CHROMA_SHIFT) - inv_tag.qp_div);
     end
   end
 
   always_ff @(posedge clk) begin
     scale_group <= (inv_tag.shape == SHAPE_LUMA_DC) ? 1'(LUMA) : 1'(CHROMA);
-    scale_qp_div <= inv_tag.qp_div;
+    scale_shift_left <= shift_left_next;
+    scale_shift_right <= shift_right_next;
+    scale_addend <= addend_next;
     for (int position = 0; position < 16; position++) begin
       scale_product[position] <= SCALE_W'($signed(inv_data[position]) *
           $signed({1'b0, NORM[inv_tag.qp_rem][0], 4'b0000}));
     end
   end
 
-  // Shift into DC values and release the group's held blocks
+  // Add the rounding term
   always_ff @(posedge clk) begin
-    if (scale_valid) begin
-      for (int position = 0; position < 16; position++) begin
-        if (scale_group == 1'(LUMA)) begin
-          if (scale_qp_div >= QDIV_W'(DC_LUMA_SHIFT)) begin
-            luma_dc_value[position] <= DEQ_W'($signed(scale_product[position]) <<<
-                (scale_qp_div - QDIV_W'(DC_LUMA_SHIFT)));
-          end else begin
-            luma_dc_value[position] <= DEQ_W'(($signed(scale_product[position]) +
-                $signed(SCALE_W'(1) << (QDIV_W'(DC_LUMA_SHIFT - 1) - scale_qp_div))) >>>
-                (QDIV_W'(DC_LUMA_SHIFT) - scale_qp_div));
-          end
-        end else if (position < CHROMA_BLOCKS) begin
-          if (scale_qp_div >= QDIV_W'(DC_CHROMA_SHIFT)) begin
-            chroma_dc_value[position] <= DEQ_W'($signed(scale_product[position]) <<<
-                (scale_qp_div - QDIV_W'(DC_CHROMA_SHIFT)));
-          end else begin
-            chroma_dc_value[position] <= DEQ_W'($signed(scale_product[position]) >>>
-                (QDIV_W'(DC_CHROMA_SHIFT) - scale_qp_div));
-          end
-        end
+    round_group <= scale_group;
+    round_shift_left <= scale_shift_left;
+    round_shift_right <= scale_shift_right;
+    for (int position = 0; position < 16; position++) begin
+      round_sum[position] <= scale_product[position] + scale_addend;
+    end
+  end
+
+  // Shift into DC values
+  always_ff @(posedge clk) begin
+    for (int position = 0; position < 16; position++) begin
+      logic signed [DEQ_W-1:0] value;
+      value = DEQ_W'(($signed(round_sum[position]) <<< round_shift_left) >>> round_shift_right);
+      if (round_valid && (round_group == 1'(LUMA))) luma_dc_value[position] <= value;
+      if (round_valid && (round_group == 1'(CHROMA)) && (position < CHROMA_BLOCKS)) begin
+        chroma_dc_value[position] <= value;
       end
     end
   end
@@ -487,7 +516,7 @@ module sqb_enc_tq
       for (int group = 0; group < GROUPS; group++) begin
         if (hold_pop && hold_tag.closes_group && (hold_group == 1'(group))) dc_ready[group] <= 1'b0;
       end
-      if (scale_valid) dc_ready[scale_group] <= 1'b1;
+      if (round_valid) dc_ready[round_group] <= 1'b1;
     end
   end
 endmodule

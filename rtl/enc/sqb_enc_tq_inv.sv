@@ -16,41 +16,55 @@ module sqb_enc_tq_inv
   typedef logic signed [3:0][INV_W-1:0] vector_t;
 
   logic deq_valid;
-  core_mode_e deq_mode;
+  logic deq_hadamard;
+  logic deq_bypass;
   logic signed [15:0][INV_W-1:0] deq_data;
+  logic signed [15:0][INV_W-1:0] deq_odd;
   tag_t deq_tag;
 
   logic row_valid;
-  core_mode_e row_mode;
+  logic row_bypass;
   logic signed [15:0][INV_W-1:0] row_data;
+  logic signed [15:0][INV_W-1:0] row_odd;
   tag_t row_tag;
 
+  logic signed [15:0][INV_W-1:0] in_odd;
   logic signed [15:0][INV_W-1:0] row_next;
+  logic signed [15:0][INV_W-1:0] row_odd_next;
   logic signed [15:0][INV_W-1:0] column_next;
 
-  // One inverse 4-point butterfly: the integer transform, the Hadamard or a pass
-  function automatic vector_t butterfly(vector_t d, core_mode_e mode);
+  // One inverse 4-point butterfly. The odd inputs x1 and x3 come halved for the integer transform
+  // and whole for the Hadamard, prepared a stage earlier, so that no mode select sits in front of
+  // the adders.
+  function automatic vector_t butterfly(vector_t x, logic signed [INV_W-1:0] odd1,
+                                        logic signed [INV_W-1:0] odd3);
     logic signed [INV_W-1:0] even_sum;
     logic signed [INV_W-1:0] even_diff;
     logic signed [INV_W-1:0] odd_low;
     logic signed [INV_W-1:0] odd_high;
     vector_t f;
-    even_sum = $signed(d[0]) + $signed(d[2]);
-    even_diff = $signed(d[0]) - $signed(d[2]);
-    if (mode == CORE_HADAMARD) begin
-      odd_low = $signed(d[1]) - $signed(d[3]);
-      odd_high = $signed(d[1]) + $signed(d[3]);
-    end else begin
-      odd_low = ($signed(d[1]) >>> 1) - $signed(d[3]);
-      odd_high = $signed(d[1]) + ($signed(d[3]) >>> 1);
-    end
+    even_sum = $signed(x[0]) + $signed(x[2]);
+    even_diff = $signed(x[0]) - $signed(x[2]);
+    odd_low = odd1 - $signed(x[3]);
+    odd_high = $signed(x[1]) + odd3;
     f[0] = even_sum + odd_high;
     f[1] = even_diff + odd_low;
     f[2] = even_diff - odd_low;
     f[3] = even_sum - odd_high;
-    if (mode == CORE_BYPASS) f = d;
     return f;
   endfunction
+
+  // Halve the odd inputs for the integer transform
+  function automatic logic signed [15:0][INV_W-1:0] odd_inputs(logic signed [15:0][INV_W-1:0] data,
+                                                               logic hadamard);
+    logic signed [15:0][INV_W-1:0] odd;
+    for (int position = 0; position < 16; position++) begin
+      odd[position] = hadamard ? $signed(data[position]) : ($signed(data[position]) >>> 1);
+    end
+    return odd;
+  endfunction
+
+  assign in_odd = odd_inputs(in_data, in_mode == CORE_HADAMARD);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -65,8 +79,10 @@ module sqb_enc_tq_inv
   end
 
   always_ff @(posedge clk) begin
-    deq_mode <= in_mode;
+    deq_hadamard <= (in_mode == CORE_HADAMARD);
+    deq_bypass <= (in_mode == CORE_BYPASS);
     deq_data <= in_data;
+    deq_odd <= in_odd;
     deq_tag <= in_tag;
   end
 
@@ -76,14 +92,18 @@ module sqb_enc_tq_inv
       vector_t line;
       vector_t result;
       for (int column = 0; column < 4; column++) line[column] = deq_data[4*row+column];
-      result = butterfly(line, deq_mode);
-      for (int column = 0; column < 4; column++) row_next[4*row+column] = result[column];
+      result = butterfly(line, deq_odd[4*row+1], deq_odd[4*row+3]);
+      for (int column = 0; column < 4; column++) begin
+        row_next[4*row+column] = deq_bypass ? deq_data[4*row+column] : result[column];
+      end
     end
+    row_odd_next = odd_inputs(row_next, deq_hadamard);
   end
 
   always_ff @(posedge clk) begin
-    row_mode <= deq_mode;
+    row_bypass <= deq_bypass;
     row_data <= row_next;
+    row_odd <= row_odd_next;
     row_tag <= deq_tag;
   end
 
@@ -93,8 +113,10 @@ module sqb_enc_tq_inv
       vector_t line;
       vector_t result;
       for (int row = 0; row < 4; row++) line[row] = row_data[4*row+column];
-      result = butterfly(line, row_mode);
-      for (int row = 0; row < 4; row++) column_next[4*row+column] = result[row];
+      result = butterfly(line, row_odd[4+column], row_odd[12+column]);
+      for (int row = 0; row < 4; row++) begin
+        column_next[4*row+column] = row_bypass ? row_data[4*row+column] : result[row];
+      end
     end
   end
 

@@ -18,7 +18,7 @@ ENC_SUITE = [
         "block": "enc",
         "tests": "dv/tests/enc/unit/tq/test_tq.py",
         "top": "sqb_enc_tq_tb",
-        "filelists": ["rtl/enc/tq.f", "rtl/macro_models.f"],
+        "filelists": ["rtl/enc/enc.f", "rtl/enc/tq.f", "rtl/macro_models.f"],
         "sources": checkers("tq") + ["dv/tests/enc/unit/tq/sqb_enc_tq_tb.sv"],
         "random_init": "sqb_enc_tq",
     },

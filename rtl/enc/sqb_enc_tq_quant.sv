@@ -17,6 +17,7 @@ module sqb_enc_tq_quant
   localparam int unsigned BASE_SHIFT = 15;
   localparam int unsigned ROUND_W = 23;
   localparam int unsigned ROUND_INDEX_W = 4;
+  localparam int unsigned TREE_ROWS = MF_W + 1;
   localparam int unsigned TREE_LEVELS = 6;
 
   // Magnitude stage
@@ -25,7 +26,7 @@ module sqb_enc_tq_quant
   logic [15:0][MAG_W-1:0] mag;
   logic [15:0][MF_W-1:0] mag_mf;
   logic [15:0] mag_negative;
-  logic [ROUND_INDEX_W-1:0] mag_round_index;
+  logic [ROUND_W-1:0] mag_round;
   logic [SHIFT_W-1:0] mag_shift;
 
   // Multiply stage
@@ -34,7 +35,6 @@ module sqb_enc_tq_quant
   logic [15:0][PROD_W-1:0] product_sum;
   logic [15:0][PROD_W-1:0] product_carry;
   logic [15:0] product_negative;
-  logic [ROUND_W-1:0] product_round;
   logic [SHIFT_W-1:0] product_shift;
 
   // Rounding stage
@@ -49,22 +49,25 @@ module sqb_enc_tq_quant
   logic [15:0][MF_W-1:0] mf_next;
   logic [15:0][LVL_W-1:0] level_next;
 
-  // Multiply into a sum and a carry word through a tree of 3:2 compressors. The carry-propagate
-  // add is left to the next stage, because a full multiply with its final add misses the clock.
+  // Multiply and add the rounding offset into a sum and a carry word through a tree of 3:2
+  // compressors. The carry-propagate add is left to the next stage, because a full multiply with
+  // its final add misses the clock.
   function automatic logic [1:0][PROD_W-1:0] multiply(logic [MAG_W-1:0] value,
-                                                      logic [MF_W-1:0] multiplier);
-    logic [MF_W-1:0][PROD_W-1:0] rows;
-    logic [MF_W-1:0][PROD_W-1:0] next_rows;
+                                                      logic [MF_W-1:0] multiplier,
+                                                      logic [ROUND_W-1:0] addend);
+    logic [TREE_ROWS-1:0][PROD_W-1:0] rows;
+    logic [TREE_ROWS-1:0][PROD_W-1:0] next_rows;
     int count;
     int next_count;
     for (int bit_index = 0; bit_index < MF_W; bit_index++) begin
       rows[bit_index] = multiplier[bit_index] ? (PROD_W'(value) << bit_index) : '0;
     end
-    count = MF_W;
+    rows[MF_W] = PROD_W'(addend);
+    count = TREE_ROWS;
     for (int level = 0; level < TREE_LEVELS; level++) begin
       next_rows = '0;
       next_count = 0;
-      for (int row = 0; row < MF_W; row++) begin
+      for (int row = 0; row < TREE_ROWS; row++) begin
         if ((row % 3 == 0) && (row + 2 < count)) begin
           next_rows[next_count] = rows[row] ^ rows[row+1] ^ rows[row+2];
           next_rows[next_count+1] = ((rows[row] & rows[row+1]) | (rows[row] & rows[row+2]) |
@@ -116,8 +119,8 @@ module sqb_enc_tq_quant
     for (int position = 0; position < 16; position++) begin
       mag_negative[position] <= in_data[position][FWD_W-1];
     end
-    mag_round_index <= ROUND_INDEX_W'(in_tag.qp_div) + ROUND_INDEX_W'(in_tag.intra) +
-        ROUND_INDEX_W'(in_dc);
+    mag_round <= ROUND[ROUND_INDEX_W'(in_tag.qp_div) + ROUND_INDEX_W'(in_tag.intra) +
+        ROUND_INDEX_W'(in_dc)];
     mag_shift <= SHIFT_W'(BASE_SHIFT) + SHIFT_W'(in_tag.qp_div) + SHIFT_W'(in_dc);
   end
 
@@ -125,18 +128,18 @@ module sqb_enc_tq_quant
   always_ff @(posedge clk) begin
     product_tag <= mag_tag;
     for (int position = 0; position < 16; position++) begin
-      {product_carry[position], product_sum[position]} <= multiply(mag[position], mag_mf[position]);
+      {product_carry[position], product_sum[position]} <= multiply(
+          mag[position], mag_mf[position], mag_round);
     end
     product_negative <= mag_negative;
-    product_round <= ROUND[mag_round_index];
     product_shift <= mag_shift;
   end
 
-  // Add the carry word and the rounding offset
+  // Add the carry word
   always_ff @(posedge clk) begin
     sum_tag <= product_tag;
     for (int position = 0; position < 16; position++) begin
-      sum[position] <= product_sum[position] + product_carry[position] + PROD_W'(product_round);
+      sum[position] <= product_sum[position] + product_carry[position];
     end
     sum_negative <= product_negative;
     sum_shift <= product_shift;

@@ -230,7 +230,7 @@ module sqb_enc_tq
     end
   end
 
-  // Split QP into QP / 6 and QP % 6; a DC block brings its own
+  // Split QP into QP / 6 and QP % 6 unless a DC block brings its own
   always_comb begin
     input_tag_full = input_tag;
     if ((input_tag.shape == SHAPE_BLOCK) || (input_tag.shape == SHAPE_AC)) begin
@@ -506,7 +506,8 @@ module sqb_enc_tq
     end
   end
 
-  // The hold FIFO never fills, because a closed group takes no blocks; its checker says so
+  // Leave the FIFO's ready and count unread. A closed group takes no blocks, so the FIFO never
+  // fills, and the checker asserts it.
   assign unused_state = ^{hold_in_ready, hold_count, inv_tag.intra, inv_tag.closes_group};
 
   always_ff @(posedge clk) begin

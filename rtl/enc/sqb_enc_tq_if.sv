@@ -10,10 +10,11 @@ interface sqb_enc_tq_if;
   // and a TQ_I4 block may be any one of 0..15. Residuals are 9-bit two's complement.
 
   // Ready
-  // in_ready is low during reset, for one cycle whenever a DC block enters the pipeline, and
-  // while a block of TQ_I16_LUMA or a chroma pass would start a DC group (luma, or Cb with Cr)
-  // whose previous pass has not yet sent its last reconstruction. in_ready can depend on
-  // in_kind and in_block.
+  // in_ready is low during reset and the cycle after it, for one cycle whenever a DC block
+  // enters the pipeline, and while a block of TQ_I16_LUMA or a chroma pass would start a DC
+  // group (luma, or Cb with Cr) whose previous pass has not yet moved its last block into
+  // reconstruction, which happens three cycles before that pass's rec_last. in_ready can
+  // depend on in_kind. A refused block stays offered unchanged until it is taken.
 
   // Levels
   // One lvl beat per coefficient buffer row, 8 cycles after its block moved, in input order.

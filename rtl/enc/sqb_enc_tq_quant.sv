@@ -37,7 +37,7 @@ module sqb_enc_tq_quant
   logic [15:0] product_negative;
   logic [SHIFT_W-1:0] product_shift;
 
-  // Rounding stage
+  // Carry add stage
   logic sum_valid;
   tag_t sum_tag;
   logic [15:0][PROD_W-1:0] sum;

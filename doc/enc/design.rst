@@ -74,7 +74,8 @@ the reconstruction adds back.
 
 ``in_ready`` is low during reset and in the first cycle after it, for one
 cycle whenever a DC block enters the pipeline, and while a block would start
-a DC group whose previous pass has not yet sent its last reconstruction.
+a DC group whose previous pass has not yet moved its last block into
+reconstruction, which happens three cycles before that pass's ``rec_last``.
 The last rule depends on ``in_kind``, so ``in_ready`` can change with it. A
 refused block must stay offered unchanged until it is taken.
 

@@ -19,7 +19,7 @@ def unit(name, top):
         "block": "enc",
         "tests": f"dv/tests/enc/unit/{name}/test_{name}.py",
         "top": top,
-        "filelists": [f"rtl/enc/{name}.f", "rtl/macro_models.f"],
+        "filelists": ["rtl/enc/enc.f", f"rtl/enc/{name}.f", "rtl/macro_models.f"],
         "sources": checkers(name) + [f"dv/tests/enc/unit/{name}/{top}.sv"],
     }
 

@@ -13,6 +13,7 @@ module sqb_enc_intra
   localparam int unsigned PAIRS = MB_SIZE / 2;
   localparam int unsigned START_STEPS = 7;
   localparam int unsigned PLANE_W = 20;
+  localparam int unsigned STORE_ADDR_W = $clog2(MAX_MB_COLS);
 
   // Line store entry: bottom luma row, bottom chroma row, vector, bottom I4x4 modes, kind
   typedef struct packed {
@@ -42,7 +43,7 @@ module sqb_enc_intra
   logic starting;
   logic store_enable;
   logic store_write;
-  logic [MB_COL_W-1:0] store_addr;
+  logic [STORE_ADDR_W-1:0] store_addr;
   entry_t store_wdata;
   entry_t store_rdata;
 
@@ -146,8 +147,8 @@ module sqb_enc_intra
   assign starting = (start_step != '0);
   assign store_write = intra.commit_valid;
   assign store_enable = store_write || (start_step == 3'd1) || (start_step == 3'd2);
-  assign store_addr = store_write ? pos.mx :
-      ((start_step == 3'd1) ? pos.mx : pos.mx + MB_COL_W'(1));
+  assign store_addr = store_write ? STORE_ADDR_W'(pos.mx) :
+      ((start_step == 3'd1) ? STORE_ADDR_W'(pos.mx) : STORE_ADDR_W'(pos.mx + MB_COL_W'(1)));
 
   always_comb begin
     store_wdata.luma = bottom_luma;

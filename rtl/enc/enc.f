@@ -4,6 +4,7 @@ rtl/common/sqb_ram_1p.sv
 rtl/common/sqb_ram_2p.sv
 rtl/common/sqb_ram_fifo.sv
 rtl/enc/sqb_enc_pkg.sv
+rtl/enc/sqb_enc_vlc_pkg.sv
 rtl/enc/sqb_enc_queue_if.sv
 rtl/enc/sqb_enc_ctl_if.sv
 rtl/enc/sqb_enc_stat_if.sv

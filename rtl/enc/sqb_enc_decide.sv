@@ -25,7 +25,6 @@ module sqb_enc_decide
   localparam int unsigned SATD_SUM_W = 20;
   localparam int unsigned TAG_W = 5;
   localparam int unsigned TAG_CHROMA = 4;
-  localparam int unsigned TAG_I4 = 16;
   localparam int unsigned HEADER_BITS = 192;
   localparam int unsigned LAMBDA_W = 7;
 
@@ -46,16 +45,6 @@ module sqb_enc_decide
     STATE_DONE
   } state_e;
 
-  typedef enum logic [2:0] {
-    INTRA_IDLE,
-    INTRA_I16,
-    INTRA_I16_WAIT,
-    INTRA_I4_REQUEST,
-    INTRA_I4_CHOOSE,
-    INTRA_I4_TRANSFORM,
-    INTRA_I4_WAIT,
-    INTRA_DONE
-  } intra_state_e;
 
   typedef enum logic [2:0] {
     FINAL_IDLE,
@@ -76,7 +65,6 @@ module sqb_enc_decide
   } winner_e;
 
   state_e state;
-  intra_state_e intra_state;
   final_state_e final_state;
 
   // Macroblock and frame settings
@@ -135,46 +123,13 @@ module sqb_enc_decide
   logic [15:0] satd1;
   logic [TAG_W-1:0] satd1_tag;
 
-  logic band2_valid;
-  logic signed [15:0][8:0] band2_row;
-  logic [1:0] band2_index;
-  logic [TAG_W-1:0] band2_tag;
-  logic blocks2_valid;
-  logic signed [15:0][8:0] blocks2;
-  logic [1:0] blocks2_column;
-  logic [TAG_W-1:0] blocks2_tag;
-  logic satd2_in_valid;
-  logic signed [15:0][8:0] satd2_in;
-  logic [TAG_W-1:0] satd2_in_tag;
-  logic satd2_valid;
-  logic [15:0] satd2;
-  logic [TAG_W-1:0] satd2_tag;
 
   // Intra evaluation
   logic intra_start;
-  logic [1:0] i16_mode_next;
-  logic i16_issue_done;
-  logic [1:0] i16_rx_mode;
-  logic [3:0] i16_avail;
-  logic [3:0] i16_eval;
-  logic [3:0][4:0] i16_blocks;
-  logic [3:0][SATD_SUM_W-1:0] i16_satd;
-  logic [3:0] i4_block;
-  logic [3:0] i4_request_mode;
-  logic [3:0] i4_rx_mode;
-  logic [3:0] i4_satd_count;
-  logic [15:0] i4_avail;
-  logic [15:0][15:0][SAMPLE_W-1:0] i4_preds;
-  logic [3:0] i4_best_mode;
-  logic [COST_W-1:0] i4_best_cost;
-  logic i4_best_found;
-  logic [3:0] i4_predicted;
   logic [15:0][3:0] i4_modes;
   logic [15:0][3:0] i4_pred_modes;
   logic [COST_W-1:0] i4_total;
   logic i4_evaluated;
-  logic i4_rec_seen;
-  logic i4_lvl_seen;
 
   // Chroma mode
   logic [1:0] chroma_issue_mode;
@@ -225,14 +180,20 @@ module sqb_enc_decide
 
   // Transform port drivers of the I4x4 loop and the final pass
   logic tq_i4_valid;
+  logic [3:0] tq_i4_block;
+  logic [15:0][8:0] tq_i4_residual;
+  logic [15:0][SAMPLE_W-1:0] tq_i4_pred;
+  logic eval_done;
+  logic eval_req_valid;
+  pred_kind_e eval_req_kind;
+  logic [3:0] eval_req_mode;
+  logic [3:0] eval_req_block;
   logic tq_final_valid;
   logic unused_fields;
   tq_kind_e tq_final_kind;
 
   logic [CAND_SLOTS-1:0] cand_done;
   logic final_mc;
-  logic i16_requesting;
-  logic i4_requesting;
   logic chroma_requesting;
   logic final_intra_luma;
   logic final_intra_chroma;
@@ -502,7 +463,7 @@ module sqb_enc_decide
         end
 
         STATE_EVAL: begin
-          if (inter_done && intra_state == INTRA_DONE && !intra_start) begin
+          if (inter_done && eval_done && !intra_start) begin
             state <= STATE_CHOOSE;
           end
         end
@@ -687,8 +648,6 @@ module sqb_enc_decide
 
   // Intra evaluation: I16x16 modes, then the I4x4 loop, on the second SATD unit
 
-  assign i16_requesting = (intra_state == INTRA_I16) && !i16_issue_done;
-  assign i4_requesting = (intra_state == INTRA_I4_REQUEST) && (i4_request_mode < 4'(I4_MODES));
   assign chroma_requesting = (state == STATE_CHROMA) && !chroma_issue_done;
   assign final_intra_luma = (final_state == FINAL_PREDICT) && (winner == WIN_I16) &&
       !luma_requested;
@@ -696,18 +655,11 @@ module sqb_enc_decide
       !chroma_requested && (luma_requested || winner == WIN_I4);
 
   always_comb begin
-    intra.req_valid = 1'b0;
-    intra.req_kind  = PRED_I16;
-    intra.req_mode  = '0;
-    intra.req_block = i4_block;
-    if (i16_requesting) begin
-      intra.req_valid = 1'b1;
-      intra.req_mode  = {2'b00, i16_mode_next};
-    end else if (i4_requesting) begin
-      intra.req_valid = 1'b1;
-      intra.req_kind  = PRED_I4;
-      intra.req_mode  = i4_request_mode;
-    end else if (chroma_requesting) begin
+    intra.req_valid = eval_req_valid;
+    intra.req_kind  = eval_req_kind;
+    intra.req_mode  = eval_req_mode;
+    intra.req_block = eval_req_block;
+    if (chroma_requesting) begin
       intra.req_valid = 1'b1;
       intra.req_kind  = PRED_CHROMA;
       intra.req_mode  = {2'b00, chroma_issue_mode};
@@ -721,274 +673,52 @@ module sqb_enc_decide
     end
   end
 
-  // Predicted I4x4 mode: DC where a neighbour block is missing, else the smaller neighbour mode,
-  // a block outside an I4x4 macroblock counting as DC
-  always_comb begin
-    logic [1:0] x;
-    logic [1:0] y;
-    logic left_avail;
-    logic top_avail;
-    logic [3:0] left_mode;
-    logic [3:0] top_mode;
-    x = block_x(i4_block);
-    y = block_y(i4_block);
-    if (x != '0) begin
-      left_avail = 1'b1;
-      left_mode  = i4_modes[block_at(x-2'd1, y)];
-    end else begin
-      left_avail = nb_a.avail;
-      left_mode  = (nb_a.kind == KIND_I4X4) ? nb_a.edge_modes[y] : I4_DC;
-    end
-    if (y != '0) begin
-      top_avail = 1'b1;
-      top_mode  = i4_modes[block_at(x, y-2'd1)];
-    end else begin
-      top_avail = nb_b.avail;
-      top_mode  = (nb_b.kind == KIND_I4X4) ? nb_b.edge_modes[x] : I4_DC;
-    end
-    if (!left_avail || !top_avail) begin
-      i4_predicted = I4_DC;
-    end else begin
-      i4_predicted = (left_mode < top_mode) ? left_mode : top_mode;
-    end
-  end
-
-  // Rows of I16x16 predictions, and the difference blocks of I4x4 predictions
-  always_comb begin
-    band2_valid = (intra_state == INTRA_I16 || intra_state == INTRA_I16_WAIT) && intra.pred_valid;
-    band2_row   = row_diff(source_luma[intra.pred_row], intra.pred_data);
-    band2_index = intra.pred_row[1:0];
-    band2_tag   = TAG_W'(i16_rx_mode);
-  end
-
-  sqb_enc_band #(
-      .TAG_W(TAG_W)
-  ) u_band2 (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (band2_valid),
-      .in_row    (band2_row),
-      .in_index  (band2_index),
-      .in_tag    (band2_tag),
-      .out_valid (blocks2_valid),
-      .out_block (blocks2),
-      .out_column(blocks2_column),
-      .out_tag   (blocks2_tag)
+  // I16x16 modes and the I4x4 loop on their own SATD unit
+  sqb_enc_decide_intra u_intra_eval (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (frame.start),
+      .start        (intra_start),
+      .finish       (state == STATE_DONE),
+      .done         (eval_done),
+      .i16_all      (frame.cfg.mode_enable[MODE_I16]),
+      .i4_enable    (i4_enabled),
+      .lambda       (lambda),
+      .penalty      (penalty),
+      .nb_a         (nb_a),
+      .nb_b         (nb_b),
+      .source_luma  (source_luma),
+      .req_valid    (eval_req_valid),
+      .req_ready    (intra.req_ready),
+      .req_kind     (eval_req_kind),
+      .req_mode     (eval_req_mode),
+      .req_block    (eval_req_block),
+      .pred_valid   (intra.pred_valid),
+      .pred_row     (intra.pred_row),
+      .pred_data    (intra.pred_data),
+      .pred_avail   (intra.pred_avail),
+      .pred_last    (intra.pred_last),
+      .blk_valid    (intra.blk_valid),
+      .blk_index    (intra.blk_index),
+      .blk_data     (intra.blk_data),
+      .tq_valid     (tq_i4_valid),
+      .tq_ready     (tq.in_ready),
+      .tq_block     (tq_i4_block),
+      .tq_residual  (tq_i4_residual),
+      .tq_pred      (tq_i4_pred),
+      .lvl_valid    (tq.lvl_valid),
+      .lvl_data     (tq.lvl_data),
+      .rec_valid    (tq.rec_valid),
+      .rec_block    (tq.rec_block),
+      .rec_data     (tq.rec_data),
+      .i16_mode     (i16_mode),
+      .i16_cost     (i16_cost),
+      .i4_evaluated (i4_evaluated),
+      .i4_total     (i4_total),
+      .i4_modes     (i4_modes),
+      .i4_pred_modes(i4_pred_modes),
+      .bound_i4     (bound_i4)
   );
-
-  always_comb begin
-    logic [1:0] x;
-    logic [1:0] y;
-    x = block_x(i4_block);
-    y = block_y(i4_block);
-    satd2_in_valid = blocks2_valid;
-    satd2_in = blocks2;
-    satd2_in_tag = blocks2_tag;
-    if (intra_state == INTRA_I4_REQUEST && intra.pred_valid) begin
-      satd2_in_valid = 1'b1;
-      satd2_in_tag   = TAG_W'(TAG_I4) + TAG_W'(i4_rx_mode);
-      for (int row = 0; row < 4; row++) begin
-        for (int column = 0; column < 4; column++) begin
-          satd2_in[4*row+column] = 9'({1'b0, source_luma[4*y+2'(row)][4*x+2'(column)]}) -
-              9'({1'b0, intra.pred_data[(4*row+column)*SAMPLE_W+:SAMPLE_W]});
-        end
-      end
-    end
-  end
-
-  sqb_enc_satd #(
-      .TAG_W(TAG_W)
-  ) u_satd2 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (satd2_in_valid),
-      .in_diff  (satd2_in),
-      .in_tag   (satd2_in_tag),
-      .out_valid(satd2_valid),
-      .out_satd (satd2),
-      .out_tag  (satd2_tag)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || frame.start) begin
-      intra_state <= INTRA_IDLE;
-      i16_mode_next <= '0;
-      i16_issue_done <= 1'b0;
-      i16_rx_mode <= '0;
-      i16_avail <= '0;
-      i16_eval <= '0;
-      i16_blocks <= '0;
-      i16_satd <= '0;
-      i4_block <= '0;
-      i4_request_mode <= '0;
-      i4_rx_mode <= '0;
-      i4_satd_count <= '0;
-      i4_avail <= '0;
-      i4_best_mode <= '0;
-      i4_best_cost <= '0;
-      i4_best_found <= 1'b0;
-      i4_modes <= '0;
-      i4_pred_modes <= '0;
-      i4_total <= '0;
-      i4_evaluated <= 1'b0;
-      i4_rec_seen <= 1'b0;
-      i4_lvl_seen <= 1'b0;
-      tq_i4_valid <= 1'b0;
-    end else begin
-      case (intra_state)
-        INTRA_IDLE: begin
-          if (intra_start) begin
-            intra_state <= INTRA_I16;
-            i16_mode_next <= frame.cfg.mode_enable[MODE_I16] ? 2'd0 : I16_DC;
-            i16_issue_done <= 1'b0;
-            i16_rx_mode <= frame.cfg.mode_enable[MODE_I16] ? 2'd0 : I16_DC;
-            i16_eval <= frame.cfg.mode_enable[MODE_I16] ? 4'b1111 : 4'b0100;
-            i16_avail <= '0;
-            i16_blocks <= '0;
-            i16_satd <= '0;
-            i4_evaluated <= 1'b0;
-            i4_modes <= {16{I4_DC}};
-            i4_total <= '0;
-          end
-        end
-
-        // One request a mode, then its sixteen SATD blocks
-        INTRA_I16: begin
-          if (i16_requesting && intra.req_ready) begin
-            if (i16_mode_next == 2'd3 || !frame.cfg.mode_enable[MODE_I16]) begin
-              i16_issue_done <= 1'b1;
-            end else begin
-              i16_mode_next <= i16_mode_next + 2'd1;
-            end
-          end
-          if (i16_issue_done) begin
-            intra_state <= INTRA_I16_WAIT;
-          end
-        end
-
-        INTRA_I16_WAIT: begin
-          if ((i16_blocks[0] == 5'd16 || !i16_eval[0]) && (i16_blocks[1] == 5'd16 || !i16_eval[1]) &&
-              (i16_blocks[2] == 5'd16 || !i16_eval[2]) &&
-              (i16_blocks[3] == 5'd16 || !i16_eval[3])) begin
-            if (i4_enabled) begin
-              intra_state <= INTRA_I4_REQUEST;
-              i4_block <= '0;
-              i4_request_mode <= '0;
-              i4_rx_mode <= '0;
-              i4_satd_count <= '0;
-              i4_best_found <= 1'b0;
-            end else begin
-              intra_state <= INTRA_DONE;
-            end
-          end
-        end
-
-        // Nine mode requests of a block; their SATDs come back in order
-        INTRA_I4_REQUEST: begin
-          if (i4_requesting && intra.req_ready) begin
-            i4_request_mode <= i4_request_mode + 4'd1;
-          end
-          if (intra.pred_valid) begin
-            i4_preds[i4_rx_mode] <= intra.pred_data;
-            i4_avail[i4_rx_mode] <= intra.pred_avail;
-            i4_rx_mode <= i4_rx_mode + 4'd1;
-          end
-          if (satd2_valid && satd2_tag >= TAG_W'(TAG_I4)) begin
-            logic [3:0] mode;
-            logic [COST_W-1:0] cost;
-            mode = 4'(satd2_tag - TAG_W'(TAG_I4));
-            cost = COST_W'(satd2) + COST_W'(lambda) * ((mode == i4_predicted) ? COST_W'(1) :
-                                                       COST_W'(4));
-            i4_satd_count <= i4_satd_count + 4'd1;
-            if (i4_avail[mode] && (!i4_best_found || cost < i4_best_cost)) begin
-              i4_best_found <= 1'b1;
-              i4_best_mode  <= mode;
-              i4_best_cost  <= cost;
-            end
-            if (i4_satd_count == 4'(I4_MODES - 1)) begin
-              intra_state <= INTRA_I4_CHOOSE;
-            end
-          end
-        end
-
-        // Keep the winning mode and send its residual through the transform
-        INTRA_I4_CHOOSE: begin
-          i4_modes[i4_block] <= i4_best_mode;
-          i4_pred_modes[i4_block] <= i4_predicted;
-          i4_total <= i4_total + i4_best_cost;
-          tq_i4_valid <= 1'b1;
-          i4_rec_seen <= 1'b0;
-          i4_lvl_seen <= 1'b0;
-          intra_state <= INTRA_I4_TRANSFORM;
-        end
-
-        INTRA_I4_TRANSFORM: begin
-          if (tq.in_ready) begin
-            tq_i4_valid <= 1'b0;
-            intra_state <= INTRA_I4_WAIT;
-          end
-        end
-
-        // The block's levels and reconstruction, then the next block
-        INTRA_I4_WAIT: begin
-          if (tq.lvl_valid) begin
-            i4_lvl_seen <= 1'b1;
-          end
-          if (tq.rec_valid) begin
-            i4_rec_seen <= 1'b1;
-          end
-          if (i4_rec_seen && i4_lvl_seen) begin
-            if (i4_block == 4'd15) begin
-              intra_state  <= INTRA_DONE;
-              i4_evaluated <= 1'b1;
-            end else begin
-              intra_state <= INTRA_I4_REQUEST;
-              i4_block <= i4_block + 4'd1;
-              i4_request_mode <= '0;
-              i4_rx_mode <= '0;
-              i4_satd_count <= '0;
-              i4_best_found <= 1'b0;
-            end
-          end
-        end
-
-        INTRA_DONE: begin
-          if (state == STATE_DONE) begin
-            intra_state <= INTRA_IDLE;
-          end
-        end
-
-        default: intra_state <= INTRA_IDLE;
-      endcase
-
-      // I16x16 rows come back in request order
-      if ((intra_state == INTRA_I16 || intra_state == INTRA_I16_WAIT) && intra.pred_valid) begin
-        if (intra.pred_row == '0) begin
-          i16_avail[i16_rx_mode] <= intra.pred_avail;
-        end
-        if (intra.pred_last) begin
-          i16_rx_mode <= i16_rx_mode + 2'd1;
-        end
-      end
-      if (satd2_valid && satd2_tag < TAG_W'(4)) begin
-        i16_blocks[satd2_tag[1:0]] <= i16_blocks[satd2_tag[1:0]] + 5'd1;
-        i16_satd[satd2_tag[1:0]]   <= i16_satd[satd2_tag[1:0]] + SATD_SUM_W'(satd2);
-      end
-    end
-  end
-
-  // Best I16x16 mode, lowest SATD, ties to the lower mode
-  always_comb begin
-    i16_mode = I16_DC;
-    i16_cost = COST_W'(i16_satd[I16_DC]);
-    for (int mode = 3; mode >= 0; mode--) begin
-      if (i16_eval[mode] && i16_avail[mode] && COST_W'(i16_satd[mode]) <= i16_cost) begin
-        i16_mode = 2'(mode);
-        i16_cost = COST_W'(i16_satd[mode]);
-      end
-    end
-    i16_cost = i16_cost + COST_W'(lambda) * COST_W'(4) + penalty;
-  end
 
   // Choice in tie order
   always_ff @(posedge clk) begin
@@ -1202,6 +932,8 @@ module sqb_enc_decide
     logic [1:0] y;
     logic [1:0] chroma_block;
     logic component;
+    x = '0;
+    y = '0;
     chroma_block = '0;
     component = 1'b0;
     tq.in_valid = tq_i4_valid || tq_final_valid;
@@ -1209,19 +941,11 @@ module sqb_enc_decide
     tq.in_residual = '0;
     tq.in_pred = '0;
     if (tq_i4_valid) begin
-      x = block_x(i4_block);
-      y = block_y(i4_block);
       tq.in_kind = TQ_I4;
-      tq.in_block = {1'b0, i4_block};
+      tq.in_block = {1'b0, tq_i4_block};
       tq.in_last = 1'b1;
-      tq.in_pred = i4_preds[i4_best_mode];
-      for (int row = 0; row < 4; row++) begin
-        for (int column = 0; column < 4; column++) begin
-          tq.in_residual[4*row+column] =
-              9'({1'b0, source_luma[4*y+2'(row)][4*x+2'(column)]}) -
-              9'({1'b0, i4_preds[i4_best_mode][4*row+column]});
-        end
-      end
+      tq.in_pred = tq_i4_pred;
+      tq.in_residual = tq_i4_residual;
     end else begin
       tq.in_kind  = tq_final_kind;
       tq.in_block = send_block;
@@ -1254,11 +978,7 @@ module sqb_enc_decide
     end
   end
 
-  // Reconstructed blocks: the I4x4 loop's go to intra prediction too
-  assign intra.blk_valid = (intra_state == INTRA_I4_WAIT) && tq.rec_valid;
-  assign intra.blk_index = tq.rec_block[3:0];
-  assign intra.blk_data  = tq.rec_data;
-
+  // Reconstructed blocks
   always_ff @(posedge clk) begin
     if (tq.rec_valid) begin
       if (tq.rec_block < 5'd16) begin
@@ -1298,16 +1018,6 @@ module sqb_enc_decide
   end
 
   assign bound_clear = (state == STATE_SETUP);
-
-  sqb_enc_bitbound u_bound_i4 (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (bound_clear),
-      .in_valid    (tq.lvl_valid && intra_state == INTRA_I4_WAIT),
-      .in_levels   (tq.lvl_data),
-      .in_chroma_dc(1'b0),
-      .total       (bound_i4)
-  );
 
   sqb_enc_bitbound u_bound_final (
       .clk         (clk),
@@ -1423,8 +1133,7 @@ module sqb_enc_decide
   assign intra.commit_mv = (kind == KIND_INTER || kind == KIND_SKIP) ? best_mv : '0;
   assign intra.commit_modes = (kind == KIND_I4X4) ? i4_modes : {16{I4_DC}};
 
-  assign unused_fields = ^{pos.avail_c, pos.avail_d, side_rec.reserved, blocks1_column,
-                           blocks2_column};
+  assign unused_fields = ^{pos.avail_c, pos.avail_d, side_rec.reserved, blocks1_column};
 
   // Results
   assign stat.mb_valid = (state == STATE_DONE);

@@ -103,7 +103,7 @@ module sqb_enc_decide
   logic [1:0] issue_cand;
   logic inter_issuing;
   logic [1:0] rx_cand;
-  logic [CANDIDATES-1:0][1:0] issued;
+  logic [CAND_SLOTS-1:0][1:0] issued;
   logic [1:0] issued_count;
   logic [1:0] rx_slot;
   logic [CAND_SLOTS-1:0][4:0] cand_blocks;

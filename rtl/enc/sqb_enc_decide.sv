@@ -100,6 +100,12 @@ module sqb_enc_decide
   logic [CAND_SLOTS-1:0] cand_drop;
   mv_t [CAND_SLOTS-1:0] cand_mv;
   logic [CAND_SLOTS-1:0][COST_W-1:0] cand_cost;
+  logic [CAND_SLOTS-1:0][6:0] cand_bits;
+  logic [CAND_SLOTS-1:0][13:0] cand_rate;
+  logic [2:0] choose_step;
+  logic [4:0][COST_W-1:0] choose_cost;
+  logic [4:0] choose_valid;
+  logic choose_found;
   logic [1:0] issue_cand;
   logic inter_issuing;
   logic [1:0] rx_cand;
@@ -468,7 +474,11 @@ module sqb_enc_decide
           end
         end
 
-        STATE_CHOOSE: state <= STATE_ROUTE;
+        STATE_CHOOSE: begin
+          if (choose_step == 3'd5) begin
+            state <= STATE_ROUTE;
+          end
+        end
 
         // Intra winners choose their chroma mode first
         STATE_ROUTE: state <= (winner >= WIN_I16) ? STATE_CHROMA : STATE_FINAL;
@@ -578,15 +588,27 @@ module sqb_enc_decide
 
   assign inter_done = &cand_done && !inter_issuing;
 
+  // Vector cost of each candidate: the code bits in the first cycle of the drop count, then their
+  // product with lambda
+  always_ff @(posedge clk) begin
+    if (state == STATE_DROP) begin
+      for (int index = 0; index < CANDIDATES; index++) begin
+        logic signed [MV_W:0] dx;
+        logic signed [MV_W:0] dy;
+        dx = (MV_W + 1)'(cand_mv[index].x) - (MV_W + 1)'(mvp.x);
+        dy = (MV_W + 1)'(cand_mv[index].y) - (MV_W + 1)'(mvp.y);
+        cand_bits[index] <= 7'(se_bits(dx)) + 7'(se_bits(dy)) + 7'd1;
+      end
+    end
+    for (int index = 0; index < CANDIDATES; index++) begin
+      cand_rate[index] <= 14'(lambda) * 14'(cand_bits[index]);
+    end
+  end
+
   always_comb begin
     cand_cost = '0;
     for (int index = 0; index < CANDIDATES; index++) begin
-      logic signed [MV_W:0] dx;
-      logic signed [MV_W:0] dy;
-      dx = (MV_W + 1)'(cand_mv[index].x) - (MV_W + 1)'(mvp.x);
-      dy = (MV_W + 1)'(cand_mv[index].y) - (MV_W + 1)'(mvp.y);
-      cand_cost[index] = COST_W'(cand_satd[index]) +
-          COST_W'(lambda) * (COST_W'(se_bits(dx)) + COST_W'(se_bits(dy)) + COST_W'(1));
+      cand_cost[index] = COST_W'(cand_satd[index]) + COST_W'(cand_rate[index]);
     end
   end
 
@@ -720,36 +742,32 @@ module sqb_enc_decide
       .bound_i4     (bound_i4)
   );
 
-  // Choice in tie order
+  // Choice in tie order: the five costs, then one comparison a cycle, the earlier kept on a tie
   always_ff @(posedge clk) begin
-    if (state == STATE_CHOOSE) begin
-      winner_e choice;
-      logic [COST_W-1:0] cost;
-      logic found;
-      choice = WIN_I16;
-      cost   = '0;
-      found  = 1'b0;
-      for (int index = 0; index < CANDIDATES; index++) begin
-        if (cand_eval[index] && (!found || cand_cost[index] < cost)) begin
-          found  = 1'b1;
-          cost   = cand_cost[index];
-          choice = winner_e'(index);
+    if (state != STATE_CHOOSE) begin
+      choose_step  <= '0;
+      choose_found <= 1'b0;
+    end else begin
+      choose_step <= choose_step + 3'd1;
+      if (choose_step == '0) begin
+        for (int index = 0; index < CANDIDATES; index++) begin
+          choose_cost[index]  <= cand_cost[index];
+          choose_valid[index] <= cand_eval[index];
         end
+        choose_cost[WIN_I16]  <= i16_cost;
+        choose_valid[WIN_I16] <= 1'b1;
+        choose_cost[WIN_I4]   <= i4_total + penalty;
+        choose_valid[WIN_I4]  <= i4_evaluated;
+      end else if (choose_valid[choose_step-3'd1] &&
+                   (!choose_found || choose_cost[choose_step-3'd1] < best_cost)) begin
+        choose_found <= 1'b1;
+        winner <= winner_e'(choose_step - 3'd1);
+        best_cost <= choose_cost[choose_step-3'd1];
       end
-      if (!found || i16_cost < cost) begin
-        found  = 1'b1;
-        cost   = i16_cost;
-        choice = WIN_I16;
-      end
-      if (i4_evaluated && i4_total + penalty < cost) begin
-        cost   = i4_total + penalty;
-        choice = WIN_I4;
-      end
-      winner <= choice;
-      best_cost <= cost;
-      best_mv <= (choice <= WIN_EXTERNAL) ? cand_mv[2'(choice)] : '0;
     end
   end
+
+  assign best_mv = (winner <= WIN_EXTERNAL) ? cand_mv[2'(winner)] : '0;
 
   // Chroma mode of an intra winner: each mode's eight rows on the first SATD unit
   always_ff @(posedge clk) begin

@@ -85,6 +85,9 @@ module sqb_enc_decide_intra
   logic [3:0] i16_eval;
   logic [3:0][4:0] i16_blocks;
   logic [3:0][SATD_SUM_W-1:0] i16_satd;
+  logic [1:0] i16_best_mode;
+  logic [SATD_SUM_W-1:0] i16_best_satd;
+  logic [SATD_SUM_W-1:0] i16_satd_q;
 
   // I4x4 loop
   logic i4_requesting;
@@ -436,17 +439,22 @@ module sqb_enc_decide_intra
     end
   end
 
-  // Best I16x16 mode, lowest SATD, ties to the lower mode
+  // Best I16x16 mode, lowest SATD, ties to the lower mode, then its cost
   always_comb begin
-    i16_mode = I16_DC;
-    i16_cost = COST_W'(i16_satd[I16_DC]);
+    i16_best_mode = I16_DC;
+    i16_best_satd = i16_satd[I16_DC];
     for (int mode = 3; mode >= 0; mode--) begin
-      if (i16_eval[mode] && i16_avail[mode] && COST_W'(i16_satd[mode]) <= i16_cost) begin
-        i16_mode = 2'(mode);
-        i16_cost = COST_W'(i16_satd[mode]);
+      if (i16_eval[mode] && i16_avail[mode] && i16_satd[mode] <= i16_best_satd) begin
+        i16_best_mode = 2'(mode);
+        i16_best_satd = i16_satd[mode];
       end
     end
-    i16_cost = i16_cost + COST_W'(lambda) * COST_W'(4) + penalty;
+  end
+
+  always_ff @(posedge clk) begin
+    i16_mode   <= i16_best_mode;
+    i16_satd_q <= i16_best_satd;
+    i16_cost   <= COST_W'(i16_satd_q) + COST_W'({lambda, 2'b00}) + penalty;
   end
 
   sqb_enc_bitbound u_bound_i4 (

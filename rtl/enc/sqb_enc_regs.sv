@@ -43,7 +43,7 @@ module sqb_enc_regs
   localparam int unsigned ALIGN_BITS = $clog2(BASE_ALIGN);
   localparam int unsigned ROWS_W = 12;
   localparam int unsigned EXTENT_W = AXI_AW + ROWS_W;
-  localparam int unsigned SETTLE_CYCLES = 5;
+  localparam int unsigned SETTLE_CYCLES = 6;
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
   localparam int unsigned PLANES = 4;
 
@@ -221,6 +221,8 @@ module sqb_enc_regs
   logic [PLANES-1:0][AXI_AW-1:0] plane_base;
   logic [PLANES-1:0][AXI_AW-1:0] plane_stride;
   logic [PLANES-1:0][ROWS_W-1:0] plane_rows;
+  logic [PLANES-1:0][AXI_AW-1:0] stride_q;
+  logic [PLANES-1:0][ROWS_W-1:0] rows_q;
   logic [PLANES-1:0][AXI_AW/2+ROWS_W-1:0] extent_low;
   logic [PLANES-1:0][AXI_AW/2+ROWS_W-1:0] extent_high;
   logic [PLANES-1:0][EXTENT_W:0] plane_low;
@@ -520,10 +522,16 @@ module sqb_enc_regs
   assign plane_rows[2] = luma_rows;
   assign plane_rows[3] = chroma_rows;
 
+  // Register the multiplier operands, so that the products start at flops
+  always_ff @(posedge clk) begin
+    stride_q <= plane_stride;
+    rows_q   <= plane_rows;
+  end
+
   always_ff @(posedge clk) begin
     for (int plane = 0; plane < PLANES; plane++) begin
-      extent_low[plane]  <= plane_stride[plane][AXI_AW/2-1:0] * plane_rows[plane];
-      extent_high[plane] <= plane_stride[plane][AXI_AW-1:AXI_AW/2] * plane_rows[plane];
+      extent_low[plane]  <= stride_q[plane][AXI_AW/2-1:0] * rows_q[plane];
+      extent_high[plane] <= stride_q[plane][AXI_AW-1:AXI_AW/2] * rows_q[plane];
     end
   end
 

@@ -14,6 +14,7 @@ REC_LATENCY = 11
 DC_ROWS = (ref.ROW_LUMA_DC, ref.ROW_CHROMA_DC)
 LIVE_KINDS = (ref.TQ_I4, ref.TQ_INTER_LUMA)
 DRAIN_CYCLES = 120
+CYCLES_PER_BLOCK = 4
 
 
 def pack(values, width):
@@ -237,12 +238,15 @@ class Bench:
                       f"block {number}: {samples}, expected {item.recs[number]}")
 
     async def drain(self):
-        for _ in range(DRAIN_CYCLES):
+        """Wait for the queue to empty within a bound, then for the pipeline to empty."""
+        limit = CYCLES_PER_BLOCK * len(self.queue) + DRAIN_CYCLES
+        waited = 0
+        while self.queue and waited < limit:
             await RisingEdge(self.dut.clk)
-            if not self.queue:
-                break
-        while self.queue:
-            await RisingEdge(self.dut.clk)
+            waited += 1
+        if self.queue:
+            self.fail(f"{len(self.queue)} blocks still refused after {limit} cycles")
+            self.queue.clear()
         for _ in range(DRAIN_CYCLES):
             await RisingEdge(self.dut.clk)
 
@@ -259,8 +263,11 @@ class Bench:
 
 async def wait_for_rec(bench, item):
     """Wait until every block of a pass is back, as the I4x4 loop does."""
-    while bench.queue or any(entry[0] is item for entry in bench.live_expected):
+    for _ in range(DRAIN_CYCLES):
+        if not bench.queue and not any(entry[0] is item for entry in bench.live_expected):
+            return
         await RisingEdge(bench.dut.clk)
+    bench.fail("an I4x4 block did not come back")
 
 
 @cocotb.test()
@@ -270,7 +277,8 @@ async def test_i4_latency(dut):
     await bench.start()
     rng = random.Random(11)
     for qp in range(52):
-        dut._log.info(f"I4x4 blocks at QP {qp}") if qp % 13 == 0 else None
+        if qp % 13 == 0:
+            dut._log.info(f"I4x4 blocks at QP {qp}")
         for block in range(4):
             item = make_pass(rng, ref.TQ_I4, qp, 0, block=rng.randrange(16))
             bench.send(item)

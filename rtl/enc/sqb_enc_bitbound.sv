@@ -14,7 +14,7 @@ module sqb_enc_bitbound
     input logic [COEF_W-1:0] in_levels,
     input logic in_chroma_dc,
 
-    // Sum of the block bounds so far, five cycles behind the rows
+    // Sum of the block bounds so far, six cycles behind the rows
     output logic [15:0] total
 );
   localparam int unsigned LEVELS = 16;
@@ -33,6 +33,11 @@ module sqb_enc_bitbound
   logic [1:0][LENGTH_W-1:0] coeffs_q;
   logic split_q2;
   logic valid_q2;
+  logic [LEVELS-1:0][MAX_SUFFIX:0][LENGTH_W-1:0] lengths;
+  logic [LEVELS-1:0][2:0] suffix_max_q;
+  logic [1:0][LENGTH_W-1:0] coeffs_q1;
+  logic split_q2b;
+  logic valid_q2b;
   logic [LEVELS-1:0][LENGTH_W-1:0] length;
   logic [1:0][LENGTH_W-1:0] coeffs_q2;
   logic split_q3;
@@ -101,24 +106,33 @@ module sqb_enc_bitbound
     split_q2 <= split_q;
   end
 
+  // Code length of each level at every suffix length
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < LEVELS; index++) begin
+      for (int suffix = 0; suffix <= MAX_SUFFIX; suffix++) begin
+        lengths[index][suffix] <= (magnitude_q[index] == '0) ? '0 :
+            level_length(magnitude_q[index], suffix);
+      end
+    end
+    suffix_max_q <= suffix_max;
+    coeffs_q1 <= coeffs_q;
+    split_q2b <= split_q2;
+  end
+
   // Longest code of each level over the suffix lengths it can reach
   always_ff @(posedge clk) begin
     for (int index = 0; index < LEVELS; index++) begin
       logic [LENGTH_W-1:0] longest;
       longest = '0;
-      if (magnitude_q[index] != '0) begin
-        for (int suffix = 0; suffix <= MAX_SUFFIX; suffix++) begin
-          if (3'(suffix) <= suffix_max[index] && level_length(
-                  magnitude_q[index], suffix
-              ) > longest) begin
-            longest = level_length(magnitude_q[index], suffix);
-          end
+      for (int suffix = 0; suffix <= MAX_SUFFIX; suffix++) begin
+        if (3'(suffix) <= suffix_max_q[index] && lengths[index][suffix] > longest) begin
+          longest = lengths[index][suffix];
         end
       end
       length[index] <= longest;
     end
-    coeffs_q2 <= coeffs_q;
-    split_q3  <= split_q2;
+    coeffs_q2 <= coeffs_q1;
+    split_q3  <= split_q2b;
   end
 
   // Block bits: 6 for an empty block, else 38 + 2 per level + the level codes, which covers the
@@ -146,14 +160,16 @@ module sqb_enc_bitbound
     if (!rst_n) begin
       valid_q <= 1'b0;
       valid_q2 <= 1'b0;
+      valid_q2b <= 1'b0;
       valid_q3 <= 1'b0;
       valid_q4 <= 1'b0;
       total <= '0;
     end else begin
-      valid_q  <= in_valid;
-      valid_q2 <= valid_q;
-      valid_q3 <= valid_q2;
-      valid_q4 <= valid_q3;
+      valid_q   <= in_valid;
+      valid_q2  <= valid_q;
+      valid_q2b <= valid_q2;
+      valid_q3  <= valid_q2b;
+      valid_q4  <= valid_q3;
       if (clear) begin
         total <= '0;
       end else if (valid_q4) begin

@@ -229,8 +229,16 @@ module sqb_enc_dma_wr
   // Stream bursts of up to 16 beats with every beat present, cut at 4 KiB pages
   assign page_room = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(out_addr[PAGE_W+3:4]);
 
-  // Beats in the buffer that no issued burst has claimed yet
-  assign available = out.level - claimed;
+  // Beats in the buffer that no issued burst has claimed yet, a cycle late. A stream burst cannot
+  // issue in two cycles running, because the address register is still full in the second, so the
+  // late count always includes the previous burst's claim.
+  always_ff @(posedge clk) begin
+    if (!flush_n) begin
+      available <= '0;
+    end else begin
+      available <= out.level - claimed;
+    end
+  end
 
   always_comb begin
     out_beats = BURST_W'(MAX_BURST);

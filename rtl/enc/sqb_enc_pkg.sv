@@ -316,7 +316,7 @@ package sqb_enc_pkg;
   localparam int unsigned WINDOW_ABOVE = 26;
   localparam int unsigned WINDOW_CHROMA_ABOVE = 13;
   localparam int unsigned WIN_SAMPLES = 21;
-  localparam int unsigned WIN_LATENCY = 3;
+  localparam int unsigned WIN_LATENCY = 4;
   localparam int unsigned SRC_LATENCY = 2;
   localparam int unsigned SAMPLE_W = 8;
 

@@ -109,6 +109,13 @@ module sqb_enc_refwin
   logic [ROW_W-1:0] lookup_row;
   logic [2:0][BANK_W-1:0] lookup_bank;
   logic [WINDOW_BANKS-1:0] bank_read;
+  logic bank_valid;
+  logic bank_chroma;
+  logic [COORD_W-1:0] bank_first;
+  logic [COORD_W-1:0] bank_base;
+  logic [COORD_W-1:0] bank_width;
+  logic [ROW_W-1:0] bank_row;
+  logic [2:0][BANK_W-1:0] bank_select;
   logic [WINDOW_BANKS-1:0][AXI_DW-1:0] bank_data;
   logic [WIN_SAMPLES-1:0][5:0] select_q;
   logic [2:0][BANK_W-1:0] select_bank_q;
@@ -400,10 +407,24 @@ module sqb_enc_refwin
       end
       lookup_bank[index] = BANK_W'(delta);
     end
+  end
+
+  // Second cycle: register the banks and the lookup, so that the bank enables start at flops
+  always_ff @(posedge clk) begin
+    bank_valid <= lookup_valid && rst_n;
+    bank_chroma <= lookup_chroma;
+    bank_first <= lookup_first;
+    bank_base <= lookup_base;
+    bank_width <= lookup_width;
+    bank_row <= lookup_row;
+    bank_select <= lookup_bank;
+  end
+
+  always_comb begin
     bank_read = '0;
-    if (lookup_valid) begin
+    if (bank_valid) begin
       for (int index = 0; index < 3; index++) begin
-        bank_read[lookup_bank[index]] = 1'b1;
+        bank_read[bank_select[index]] = 1'b1;
       end
     end
   end
@@ -416,7 +437,7 @@ module sqb_enc_refwin
         .clk   (clk),
         .enable(bank_read[bank] || (rd.rsp_valid && land_bank == BANK_W'(bank))),
         .write (rd.rsp_valid && land_bank == BANK_W'(bank)),
-        .addr  ((rd.rsp_valid && land_bank == BANK_W'(bank)) ? land_addr : lookup_row),
+        .addr  ((rd.rsp_valid && land_bank == BANK_W'(bank)) ? land_addr : bank_row),
         .wdata (rd.rsp_data),
         .rdata (bank_data[bank])
     );
@@ -426,26 +447,26 @@ module sqb_enc_refwin
   always_ff @(posedge clk) begin
     logic signed [COORD_W:0] column;
     logic [COORD_W-1:0] strip_start;
-    strip_start = lookup_chroma ? ((lookup_first >> 3) << 3) : ((lookup_first >> 4) << 4);
+    strip_start = bank_chroma ? ((bank_first >> 3) << 3) : ((bank_first >> 4) << 4);
     for (int index = 0; index < WIN_SAMPLES; index++) begin
-      column = $signed({lookup_base[COORD_W-1], lookup_base}) +
-          (lookup_chroma ? (COORD_W + 1)'(index >> 1) : (COORD_W + 1)'(index));
+      column = $signed({bank_base[COORD_W-1], bank_base}) +
+          (bank_chroma ? (COORD_W + 1)'(index >> 1) : (COORD_W + 1)'(index));
       if (column < 0) begin
         column = '0;
       end
-      if (column >= $signed({1'b0, lookup_width})) begin
-        column = $signed({1'b0, lookup_width}) - (COORD_W + 1)'(1);
+      if (column >= $signed({1'b0, bank_width})) begin
+        column = $signed({1'b0, bank_width}) - (COORD_W + 1)'(1);
       end
-      if (lookup_chroma) begin
+      if (bank_chroma) begin
         select_q[index] <= 6'(((COORD_W'(column) - strip_start) << 1) + COORD_W'(index % 2));
       end else begin
         select_q[index] <= 6'(COORD_W'(column) - strip_start);
       end
     end
-    select_bank_q <= lookup_bank;
+    select_bank_q <= bank_select;
   end
 
-  // Third cycle: pick each sample from the strips read
+  // Last cycle: pick each sample from the strips read
   always_comb begin
     for (int index = 0; index < 3; index++) begin
       row_samples[index*MB_SIZE+:MB_SIZE] = bank_data[select_bank_q[index]];

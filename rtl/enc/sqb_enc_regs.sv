@@ -42,6 +42,7 @@ module sqb_enc_regs
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam int unsigned ALIGN_BITS = $clog2(BASE_ALIGN);
   localparam int unsigned ROWS_W = 12;
+  localparam int unsigned MB_ROWS_W = 8;
   localparam int unsigned EXTENT_W = AXI_AW + ROWS_W;
   localparam int unsigned SETTLE_CYCLES = 6;
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
@@ -216,15 +217,13 @@ module sqb_enc_regs
   // Push checks and queue
   logic [SETTLE_W-1:0] settle;
   logic staging_write;
-  logic [ROWS_W-1:0] luma_rows;
-  logic [ROWS_W-1:0] chroma_rows;
+  logic [MB_ROWS_W-1:0] mb_rows;
+  logic [MB_ROWS_W-1:0] mb_rows_q;
   logic [PLANES-1:0][AXI_AW-1:0] plane_base;
   logic [PLANES-1:0][AXI_AW-1:0] plane_stride;
-  logic [PLANES-1:0][ROWS_W-1:0] plane_rows;
   logic [PLANES-1:0][AXI_AW-1:0] stride_q;
-  logic [PLANES-1:0][ROWS_W-1:0] rows_q;
-  logic [PLANES-1:0][AXI_AW/2+ROWS_W-1:0] extent_low;
-  logic [PLANES-1:0][AXI_AW/2+ROWS_W-1:0] extent_high;
+  logic [PLANES-1:0][AXI_AW/2+MB_ROWS_W-1:0] extent_low;
+  logic [PLANES-1:0][AXI_AW/2+MB_ROWS_W-1:0] extent_high;
   logic [PLANES-1:0][EXTENT_W:0] plane_low;
   logic [PLANES-1:0][EXTENT_W:0] plane_end_q;
   logic overlap;
@@ -506,8 +505,7 @@ module sqb_enc_regs
 
   // Plane extents of REC and REF: stride times rows as two half products
   assign p_frame = (frame_type_raw == 2'(FRAME_P));
-  assign luma_rows = ROWS_W'((frame_height + DIM_W'(15)) >> 4) << 4;
-  assign chroma_rows = luma_rows >> 1;
+  assign mb_rows = MB_ROWS_W'((frame_height + DIM_W'(15)) >> 4);
 
   assign plane_base[0] = frame_address[ADDR_REC_LUMA];
   assign plane_base[1] = frame_address[ADDR_REC_CHROMA];
@@ -517,29 +515,30 @@ module sqb_enc_regs
   assign plane_stride[1] = frame_address[ADDR_REC_STRIDE];
   assign plane_stride[2] = frame_address[ADDR_REF_STRIDE];
   assign plane_stride[3] = frame_address[ADDR_REF_STRIDE];
-  assign plane_rows[0] = luma_rows;
-  assign plane_rows[1] = chroma_rows;
-  assign plane_rows[2] = luma_rows;
-  assign plane_rows[3] = chroma_rows;
 
   // Register the multiplier operands, so that the products start at flops
   always_ff @(posedge clk) begin
-    stride_q <= plane_stride;
-    rows_q   <= plane_rows;
+    stride_q  <= plane_stride;
+    mb_rows_q <= mb_rows;
   end
 
+  // A plane spans stride * 16 rows per MB row for luma, 8 for chroma: stride halves times MB rows
   always_ff @(posedge clk) begin
     for (int plane = 0; plane < PLANES; plane++) begin
-      extent_low[plane]  <= stride_q[plane][AXI_AW/2-1:0] * rows_q[plane];
-      extent_high[plane] <= stride_q[plane][AXI_AW-1:AXI_AW/2] * rows_q[plane];
+      extent_low[plane]  <= stride_q[plane][AXI_AW/2-1:0] * mb_rows_q;
+      extent_high[plane] <= stride_q[plane][AXI_AW-1:AXI_AW/2] * mb_rows_q;
     end
   end
 
-  // Add the base and the two half products in two stages
+  // Add the base and the two shifted half products in two stages
   always_ff @(posedge clk) begin
     for (int plane = 0; plane < PLANES; plane++) begin
-      plane_low[plane] <= (EXTENT_W + 1)'(plane_base[plane]) + (EXTENT_W + 1)'(extent_low[plane]);
-      plane_end_q[plane] <= plane_low[plane] + ((EXTENT_W + 1)'(extent_high[plane]) << (AXI_AW / 2));
+      logic [2:0] shift;
+      shift = plane[0] ? 3'd3 : 3'd4;
+      plane_low[plane] <= (EXTENT_W + 1)'(plane_base[plane]) +
+          ((EXTENT_W + 1)'(extent_low[plane]) << shift);
+      plane_end_q[plane] <= plane_low[plane] +
+          ((EXTENT_W + 1)'(extent_high[plane]) << (AXI_AW / 2 + 32'(shift)));
     end
   end
 

@@ -60,3 +60,7 @@ lint_off -rule UNDRIVEN -file "*rtl/enc/sqb_enc_*_if.sv"
 
 // The abort request keeps the name of its register field; no C++ code refers to it
 lint_off -rule SYMRSVDWORD -file "*rtl/enc/sqb_enc_ctl_if.sv" -match "*abort*"
+
+// The code table package holds the tables of the entropy coder and the stream writer; each uses
+// a subset
+lint_off -rule UNUSEDPARAM -file "*rtl/enc/sqb_enc_vlc_pkg.sv"

@@ -1,6 +1,227 @@
 Encoder block design
 ====================
 
+The encoder block is built from eight units around a three-stage macroblock
+pipeline. Fetch reads the source, the reference window and the side
+information ahead of mode decision. Mode decision with intra prediction,
+motion compensation and the transform unit chooses and reconstructs one MB at
+a time, writes its reconstruction to the REC buffer and its header and levels
+to one half of the coefficient buffer. The entropy coder codes the MB before
+it from the other half, and the stream writer packs its codes into the stream
+buffer, from which the write DMA writes the stream. The units meet through the
+interfaces of ``rtl/enc`` and share the types of ``sqb_enc_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Unit
+     - Modules
+     - Memories (default build)
+   * - Host port
+     - ``sqb_enc_regs``
+     - flops
+   * - Frame control
+     - ``sqb_enc_ctrl``
+     - none
+   * - DMA
+     - ``sqb_enc_dma_rd``, ``sqb_enc_dma_wr``, ``sqb_enc_srcbuf``,
+       ``sqb_enc_side``
+     - source buffer 3 x 64 x 128 and REC buffer 3 x 64 x 128 (register
+       files), side-information FIFO 64 x 128
+   * - Reference window
+     - ``sqb_enc_refwin``
+     - 12 banks of 108 x 128 (one-port macros)
+   * - Motion compensation
+     - ``sqb_enc_mc``
+     - none
+   * - Intra prediction
+     - ``sqb_enc_intra``, ``sqb_enc_intra_i4``
+     - line store 128 x 307 (one-port macros)
+   * - Mode decision
+     - ``sqb_enc_decide``, ``sqb_enc_decide_intra``, ``sqb_enc_mvpred``,
+       ``sqb_enc_satd``, ``sqb_enc_band``, ``sqb_enc_bitbound``
+     - flops
+   * - Transform and reconstruction
+     - see below
+     - none
+   * - Entropy coder and stream writer
+     - see below
+     - see below
+
+Host port
+---------
+
+``sqb_enc_regs`` holds the AXI4-Lite slave, every register of the
+specification's map, the push checks, the two-entry frame queue, the
+interrupts, the captured error, the done record and the performance
+counters. Like the other blocks it takes one write and one read at a time,
+registers the address decode before a write takes effect, and registers the
+read data from the read mux. A write to a read-only register or an unmapped
+address completes with SLVERR.
+
+The push checks are evaluated continuously on the staged frame registers and
+registered. The REC and REF plane spans for the overlap check need a 32 by
+12-bit product, which is formed as two half products (stride halves times MB rows) over a pipeline of five
+stages. Every write of a frame register starts a settle count of six cycles,
+and a ``PUSH`` write is held in its commit cycle until the count has run out,
+so that a push is always checked against the registers written before it.
+The push status and the interrupt are therefore set before the write
+response returns.
+
+The queue is two entries of ``frame_cfg_t`` in flops. Frame control takes the
+head with ``queue.pop``. The done record is accumulated from the per-MB
+results of mode decision (``stat`` interface) while a frame runs and copied to
+the ``DONE_*`` registers in the cycle frame control reports the frame done.
+
+Frame control
+-------------
+
+``sqb_enc_ctrl`` takes a frame from the queue when it is idle, enabled and
+not halted, registers its settings for every unit (``frame.cfg``) and pulses
+``frame.start``, which clears the state of every unit. It then walks the MBs
+in raster order and hands each to mode decision once every fetcher reports
+its data present (``fetch_*.present``). The walk also forms each MB's slice
+flags and neighbour availability: slices are whole MB rows, so only the row
+above can lie in another slice.
+
+The frame completes when the entropy coder has taken the frame's last MB, the
+stream writer has handed its last beat to the write DMA, no MB is in mode
+decision or the coefficient buffer, and both DMA directions are idle. The
+check must hold in two consecutive cycles, because a DMA's idle flag can still
+show the cycle in which it took the last stream beat. ``FRAME_DONE`` is set
+five cycles after the last write response, within the specification's limit
+of eight.
+
+The first read or write error, or the stream writer's overflow, moves frame
+control into teardown: ``frame.stop`` is held, no further MB is handed over,
+mode decision and the entropy coder finish the MB they are on, the read DMA
+discards the data of outstanding bursts, and the write DMA completes the
+bursts it has issued. Teardown ends when all of them are idle, and then
+``FRAME_ERROR`` is set and the block halts. An abort runs the same teardown
+and ends with ``ABORT_DONE``.
+
+DMA
+---
+
+Reads
+~~~~~
+
+``sqb_enc_dma_rd`` serves three fetchers in fixed priority: the reference
+window, the source buffer and the side information. Each fetcher raises a
+request only when its destination has room for every beat, so ``rready`` is
+tied high. A tag FIFO of 16 entries holds the destination of each
+outstanding burst, since all reads use one ID and return in order. The first
+error response of a frame is reported with the stream of its destination,
+and from then on, and during a teardown, no request is issued and returned
+data is dropped.
+
+``sqb_enc_srcbuf`` fetches the source in groups of four MB columns, 16 luma
+rows and 8 chroma rows of 64 bytes each (fewer bytes in the last group of a
+row), into one of two slots. Rows at or past the height repeat the last row
+by not advancing the row address. A slot is refilled once mode decision has
+retired the last MB of the group it held. Mode decision reads the rows of the
+MB it works on, and the data arrives two cycles after the request
+(``SRC_LATENCY``).
+
+``sqb_enc_side`` reads the side-information records in bursts of up to 16
+beats, cut at 4 KiB pages, into a 64-beat FIFO, and hands one record to mode
+decision at each MB handover (a zero record without side information).
+
+Writes
+~~~~~~
+
+``sqb_enc_dma_wr`` holds the REC buffer, two slots of a four-MB group like
+the source buffer. Mode decision writes an MB's 24 rows and commits it, and a
+group is written out in 24 row bursts once its last MB is committed. The
+stream is written in bursts of up to 16 beats from the stream writer's
+buffer. A stream burst is issued only when all its beats are in the buffer
+and not claimed by an earlier burst, or, at the frame's end, with the beats
+that remain. REC and stream bursts alternate when both wait. A FIFO of the
+issued bursts orders the W beats, and a second one attributes each write
+response to its stream. After an error or a teardown the REC rows are
+dropped, so that mode decision can finish its MB.
+
+Reference window
+----------------
+
+``sqb_enc_refwin`` keeps the reference rows that the MB row's vectors can
+reach in twelve strip banks of 16 columns, grouped in three sets of four. The
+groups of an MB row are fetched in order into the sets in turn, so that the
+next row's first group follows the current row's last in the next set. A set
+is refilled when the MBs that need its group have retired: column ``mx``
+releases group ``(mx - 6) / 4``, and the last column of a row releases the
+rest of the row. An MB is ready when the group of column ``mx + 3`` (or the
+last column) has landed. Only rows inside the coded frame are fetched.
+
+A lookup clamps the run's columns and the row to the coded frame, reads the
+three banks that hold the first clamped column and the two strips after it,
+and selects each sample of the run. Lookups take four cycles
+(``WIN_LATENCY``). The bank of a strip follows from the bank of the current
+MB's own strip, which moves by one bank a column and starts each row at the
+first bank of the set that row's first group landed in.
+
+Motion compensation
+-------------------
+
+``sqb_enc_mc`` forms one prediction per command: 21 window rows of 21 luma
+samples for a 16x16 luma prediction, or 9 rows of Cb and Cr pairs for the
+8x8 chroma prediction. The six-tap filter runs horizontally on each row as it
+arrives (pair sums, then the weighted sum), and a six-row history feeds the
+vertical filter for the integer columns and for the horizontal half samples.
+Rounding, clipping and the average of the phase's two neighbours follow in
+their own stages, so a luma prediction row leaves every cycle once six rows
+are in. A chroma command waits until the luma rows of earlier commands have
+left the pipeline, so that the two kinds of rows never meet at the output.
+
+Intra prediction
+----------------
+
+``sqb_enc_intra`` holds the line store (one entry a column: the bottom luma
+and chroma rows, the vector, the bottom four I4x4 modes and the MB kind) and
+the left neighbour in registers. At an MB start it reads the entries of B and
+C, keeps the entry the previous MB read as its B as D (ENC-3), and then forms
+the DC values and the plane parameters for the 16x16 and chroma predictors
+over seven cycles before it reports the neighbours valid. The bottom row and
+right column of each MB are taken from the reconstruction rows that mode
+decision writes to the REC buffer, and the line store entry and the left
+neighbour are written at the MB's commit.
+
+16x16 and chroma predictions leave one row a cycle. A 4x4 block prediction
+takes three cycles from its request, and requests for blocks can follow each
+other every cycle. ``sqb_enc_intra_i4`` forms all nine modes from the 13
+neighbour samples, with the last top sample substituted for an unavailable
+top-right, and reports whether the mode's samples are available. The
+neighbours of a block come from the reconstruction of the current MB that
+the I4x4 loop writes back block by block.
+
+Mode decision
+-------------
+
+``sqb_enc_decide`` takes an MB, loads its source (24 reads), its side record
+and its neighbours, computes its QP, lambda, the median predictor and the
+P_Skip vector (``sqb_enc_mvpred``), and lists its inter candidates. It then
+runs two evaluations side by side:
+
+* the inter candidates through motion compensation, each prediction row
+  turned into differences, grouped into 4x4 blocks (``sqb_enc_band``) and
+  summed by the first SATD unit (``sqb_enc_satd``),
+* ``sqb_enc_decide_intra``: the I16x16 modes, then the I4x4 loop, on the
+  second SATD unit and the transform unit.
+
+The I4x4 loop requests the nine modes of a block on consecutive cycles, takes
+their SATDs four cycles later, chooses, sends the block through the
+transform unit and writes its reconstruction back to intra prediction, about
+30 cycles a block. The choice then takes the lowest cost in the tie order.
+An intra winner first chooses its chroma mode on the first SATD unit. The
+final pass requests the winner's predictions again, sends its luma and chroma
+blocks through the transform unit one a cycle and collects the levels (to the
+coefficient buffer), the counts and the reconstruction. ``sqb_enc_bitbound``
+sums the bit bound of the rows as they pass, and the MB becomes I_PCM when the
+bound exceeds 3,200 bits. Finally the MB's PCM rows and header row are
+written and committed, its 24 reconstruction rows are written to the REC
+buffer, and the line store, the results and frame control are told.
+
 Transform and reconstruction
 ----------------------------
 

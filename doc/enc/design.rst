@@ -89,9 +89,9 @@ The frame completes when the entropy coder has taken the frame's last MB, the
 stream writer has handed its last beat to the write DMA, no MB is in mode
 decision or the coefficient buffer, and both DMA directions are idle. The
 check must hold in two consecutive cycles, because a DMA's idle flag can still
-show the cycle in which it took the last stream beat. ``FRAME_DONE`` is set
-five cycles after the last write response, within the specification's limit
-of eight.
+show the cycle in which it took the last stream beat. ``FRAME_DONE`` is
+therefore set a few cycles after the last write response, within the
+specification's limit of eight.
 
 The first read or write error, or the stream writer's overflow, moves frame
 control into teardown: ``frame.stop`` is held, no further MB is handed over,

@@ -145,6 +145,7 @@ module sqb_enc_decide
   logic [3:0][3:0] chroma_blocks;
   logic [3:0][SATD_SUM_W-1:0] chroma_satd;
   logic [1:0] chroma_mode;
+  logic [1:0] chroma_best;
 
   // Choice
   winner_e winner;
@@ -806,14 +807,19 @@ module sqb_enc_decide
 
   always_comb begin
     logic [SATD_SUM_W-1:0] best;
-    chroma_mode = CHROMA_DC;
+    chroma_best = CHROMA_DC;
     best = chroma_satd[CHROMA_DC];
     for (int mode = 3; mode >= 0; mode--) begin
       if (chroma_avail[mode] && chroma_satd[mode] <= best) begin
-        chroma_mode = 2'(mode);
+        chroma_best = 2'(mode);
         best = chroma_satd[mode];
       end
     end
+  end
+
+  // Register the chosen chroma mode, so that the final pass's request starts at a flop
+  always_ff @(posedge clk) begin
+    chroma_mode <= chroma_best;
   end
 
   // Final pass: the winner's predictions, then its blocks through the transform

@@ -104,6 +104,9 @@ module sqb_enc_decide_intra
   logic i4_rec_seen;
   logic i4_lvl_seen;
   logic tq_i4_valid;
+  logic cost_valid;
+  logic [3:0] cost_mode;
+  logic [COST_W-1:0] cost_value;
 
   // SATD of rows and blocks
   logic band2_valid;
@@ -355,17 +358,12 @@ module sqb_enc_decide_intra
             i4_avail[i4_rx_mode] <= pred_avail;
             i4_rx_mode <= i4_rx_mode + 4'd1;
           end
-          if (satd2_valid && satd2_tag >= TAG_W'(TAG_I4)) begin
-            logic [3:0] mode;
-            logic [COST_W-1:0] cost;
-            mode = 4'(satd2_tag - TAG_W'(TAG_I4));
-            cost = COST_W'(satd2) + COST_W'(lambda) * ((mode == i4_predicted) ? COST_W'(1) :
-                                                       COST_W'(4));
+          if (cost_valid) begin
             i4_satd_count <= i4_satd_count + 4'd1;
-            if (i4_avail[mode] && (!i4_best_found || cost < i4_best_cost)) begin
+            if (i4_avail[cost_mode] && (!i4_best_found || cost_value < i4_best_cost)) begin
               i4_best_found <= 1'b1;
-              i4_best_mode  <= mode;
-              i4_best_cost  <= cost;
+              i4_best_mode  <= cost_mode;
+              i4_best_cost  <= cost_value;
             end
             if (i4_satd_count == 4'(I4_MODES - 1)) begin
               intra_state <= INTRA_I4_CHOOSE;
@@ -437,6 +435,16 @@ module sqb_enc_decide_intra
         i16_satd[satd2_tag[1:0]]   <= i16_satd[satd2_tag[1:0]] + SATD_SUM_W'(satd2);
       end
     end
+  end
+
+  // Cost of each I4x4 mode as its SATD comes back, compared in the next cycle
+  always_ff @(posedge clk) begin
+    logic [3:0] mode;
+    mode = 4'(satd2_tag - TAG_W'(TAG_I4));
+    cost_valid <= satd2_valid && (satd2_tag >= TAG_W'(TAG_I4)) && rst_n && !flush;
+    cost_mode <= mode;
+    cost_value <= COST_W'(satd2) + ((mode == i4_predicted) ? COST_W'(lambda) :
+                                     COST_W'({lambda, 2'b00}));
   end
 
   // Best I16x16 mode, lowest SATD, ties to the lower mode, then its cost

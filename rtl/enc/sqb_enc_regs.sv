@@ -218,12 +218,11 @@ module sqb_enc_regs
   logic [SETTLE_W-1:0] settle;
   logic staging_write;
   logic [MB_ROWS_W-1:0] mb_rows;
-  logic [MB_ROWS_W-1:0] mb_rows_q;
+  logic [1:0][1:0][MB_ROWS_W-1:0] mb_rows_q;
   logic [PLANES-1:0][AXI_AW-1:0] plane_base;
-  logic [PLANES-1:0][AXI_AW-1:0] plane_stride;
-  logic [PLANES-1:0][AXI_AW-1:0] stride_q;
-  logic [PLANES-1:0][AXI_AW/2+MB_ROWS_W-1:0] extent_low;
-  logic [PLANES-1:0][AXI_AW/2+MB_ROWS_W-1:0] extent_high;
+  logic [1:0][AXI_AW-1:0] stride_q;
+  logic [1:0][AXI_AW/2+MB_ROWS_W-1:0] extent_low;
+  logic [1:0][AXI_AW/2+MB_ROWS_W-1:0] extent_high;
   logic [PLANES-1:0][EXTENT_W:0] plane_low;
   logic [PLANES-1:0][EXTENT_W:0] plane_end_q;
   logic overlap;
@@ -511,22 +510,22 @@ module sqb_enc_regs
   assign plane_base[1] = frame_address[ADDR_REC_CHROMA];
   assign plane_base[2] = frame_address[ADDR_REF_LUMA];
   assign plane_base[3] = frame_address[ADDR_REF_CHROMA];
-  assign plane_stride[0] = frame_address[ADDR_REC_STRIDE];
-  assign plane_stride[1] = frame_address[ADDR_REC_STRIDE];
-  assign plane_stride[2] = frame_address[ADDR_REF_STRIDE];
-  assign plane_stride[3] = frame_address[ADDR_REF_STRIDE];
 
-  // Register the multiplier operands, so that the products start at flops
+  // Register the multiplier operands, one copy of the MB rows a product, so that the products
+  // start at flops
   always_ff @(posedge clk) begin
-    stride_q  <= plane_stride;
-    mb_rows_q <= mb_rows;
+    stride_q[0] <= frame_address[ADDR_REC_STRIDE];
+    stride_q[1] <= frame_address[ADDR_REF_STRIDE];
+    mb_rows_q   <= {4{mb_rows}};
   end
 
-  // A plane spans stride * 16 rows per MB row for luma, 8 for chroma: stride halves times MB rows
+  // A luma plane spans stride * 16 rows per MB row and a chroma plane half of that: the REC and REF
+  // stride halves times the MB rows
   always_ff @(posedge clk) begin
-    for (int plane = 0; plane < PLANES; plane++) begin
-      extent_low[plane]  <= stride_q[plane][AXI_AW/2-1:0] * mb_rows_q;
-      extent_high[plane] <= stride_q[plane][AXI_AW-1:AXI_AW/2] * mb_rows_q;
+    for (int frame_index = 0; frame_index < 2; frame_index++) begin
+      extent_low[frame_index] <= stride_q[frame_index][AXI_AW/2-1:0] * mb_rows_q[frame_index][0];
+      extent_high[frame_index] <= stride_q[frame_index][AXI_AW-1:AXI_AW/2] *
+          mb_rows_q[frame_index][1];
     end
   end
 
@@ -536,9 +535,9 @@ module sqb_enc_regs
       logic [2:0] shift;
       shift = plane[0] ? 3'd3 : 3'd4;
       plane_low[plane] <= (EXTENT_W + 1)'(plane_base[plane]) +
-          ((EXTENT_W + 1)'(extent_low[plane]) << shift);
+          ((EXTENT_W + 1)'(extent_low[plane>>1]) << shift);
       plane_end_q[plane] <= plane_low[plane] +
-          ((EXTENT_W + 1)'(extent_high[plane]) << (AXI_AW / 2 + 32'(shift)));
+          ((EXTENT_W + 1)'(extent_high[plane>>1]) << (AXI_AW / 2 + 32'(shift)));
     end
   end
 

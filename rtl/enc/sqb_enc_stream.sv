@@ -3,7 +3,9 @@
 module sqb_enc_stream
   import sqb_enc_pkg::*;
   import sqb_enc_vlc_pkg::*;
-(
+#(
+    parameter int unsigned BUFFER_BEATS = STREAM_BEATS
+) (
     input logic clk,
     input logic rst_n,
     sqb_enc_frame_if.unit frame,
@@ -15,7 +17,8 @@ module sqb_enc_stream
   localparam int unsigned ACC_BITS_W = 7;
   localparam int unsigned ACC_ROOM = ACC_W - CODE_W;
   localparam int unsigned LANE_W = $clog2(BEAT_BYTES + 1);
-  localparam int unsigned BUFFER_LEVEL_W = $clog2(STREAM_BEATS + 1);
+  localparam int unsigned BUFFER_LEVEL_W = $clog2(BUFFER_BEATS + 1);
+  localparam int unsigned OUT_LEVEL_W = $clog2(STREAM_BEATS + 1);
   localparam int unsigned RAW_BYTES = 5;
   localparam logic [31:0] START_CODE = 32'h0000_0001;
   localparam logic [7:0] NAL_IDR = 8'h65;
@@ -430,7 +433,7 @@ module sqb_enc_stream
 
   sqb_ram_fifo #(
       .WIDTH(AXI_DW + AXI_STRBW + 1),
-      .DEPTH(STREAM_BEATS)
+      .DEPTH(BUFFER_BEATS)
   ) u_buffer (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -459,7 +462,7 @@ module sqb_enc_stream
   assign out.beat_data = fifo_out_data[AXI_DW-1:0];
   assign out.beat_strb = fifo_out_data[AXI_DW+:AXI_STRBW];
   assign out.beat_last = fifo_out_data[AXI_DW+AXI_STRBW];
-  assign out.level = purging ? '0 : fifo_count;
+  assign out.level = purging ? '0 : OUT_LEVEL_W'(fifo_count);
   assign out.overflow = overflow;
   assign out.flushed = flushed;
   assign stat.stream_bytes = written;

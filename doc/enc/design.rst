@@ -113,8 +113,9 @@ the previous one is sent. A level of magnitude up to 2,063 is coded with
 ``level_prefix`` at most 15, and the checker asserts that every level that
 reaches the block coder is within that clamp.
 
-The table of ``coeff_token`` is chosen by nC from the left and upper blocks.
-Neighbours inside the MB come from the header counts. Across the left MB
+The table of ``coeff_token`` is chosen by nC from the left and upper blocks,
+in ``sqb_enc_cavlc_counts``. Neighbours inside the MB come from the header
+counts. Across the left MB
 edge the coder keeps the right column of the previous MB in registers, and
 across the upper edge it keeps the bottom row of each MB column in a store
 of 128 entries of 40 bits (four luma counts and two counts of each chroma
@@ -231,7 +232,7 @@ rules in every test. ``make formal BLOCK=enc`` runs the proofs of
      - Unbounded: every committed MB is taken exactly once and no more than
        two are held.
    * - ``sqb_enc_cavlc`` ``order_bmc``
-     - Bounded, 30 cycles from reset: MBs are coded in the order they were
+     - Bounded, 16 cycles from reset: MBs are coded in the order they were
        committed. MBs in this proof carry no residual, so the block coder is
        idle.
    * - ``cover`` tasks

@@ -7,4 +7,5 @@ rtl/enc/sqb_enc_coef_if.sv
 rtl/enc/sqb_enc_bits_if.sv
 rtl/enc/sqb_enc_stat_if.sv
 rtl/enc/sqb_enc_cavlc_block.sv
+rtl/enc/sqb_enc_cavlc_counts.sv
 rtl/enc/sqb_enc_cavlc.sv

@@ -14,21 +14,9 @@ module sqb_enc_cavlc
   localparam int unsigned HALF_ROWS = 32;
   localparam int unsigned BUFFER_DEPTH = 2 * HALF_ROWS;
   localparam int unsigned BUFFER_ADDR_W = $clog2(BUFFER_DEPTH);
-  localparam int unsigned STEPS = 27;
-  localparam int unsigned STEP_W = 5;
-  localparam int unsigned STEP_LUMA_DC = 0;
-  localparam int unsigned STEP_CB_DC = 17;
-  localparam int unsigned STEP_CR_DC = 18;
-  localparam int unsigned STEP_CHROMA_AC = 19;
-  localparam int unsigned STORE_W = 8 * COUNT_W;
-  localparam int unsigned STORE_BANK_DEPTH = (MAX_MB_COLS > 64) ? 64 : MAX_MB_COLS;
-  localparam int unsigned STORE_BANKS = MAX_MB_COLS / STORE_BANK_DEPTH;
-  localparam int unsigned STORE_ADDR_W = $clog2(STORE_BANK_DEPTH);
-  localparam int unsigned STORE_BANK_W = (STORE_BANKS > 1) ? $clog2(STORE_BANKS) : 1;
   localparam int unsigned PUSH_W = 3 + CODE_W + CODE_LEN_W + MB_ADDR_W + 1;
   localparam int unsigned PCM_WORDS = COEF_W / CODE_W;
   localparam int unsigned SKIP_RUN_W = MB_ADDR_W + 1;
-  localparam logic [COUNT_W-1:0] PCM_COUNT = COUNT_W'(16);
   localparam int unsigned I16_TYPE_BASE = 1;
   localparam int unsigned PCM_TYPE = 25;
   localparam int unsigned P_INTRA_OFFSET = 5;
@@ -107,18 +95,6 @@ module sqb_enc_cavlc
 
   logic store_read;
   logic store_write;
-  logic [STORE_W-1:0] store_write_data;
-  logic [STORE_W-1:0] store_read_data;
-  logic [STORE_BANKS-1:0][STORE_W-1:0] store_bank_data;
-  logic [STORE_BANK_W-1:0] store_bank;
-  logic [STORE_BANK_W-1:0] store_read_bank;
-  logic [STORE_ADDR_W-1:0] store_addr;
-  logic [3:0][COUNT_W-1:0] above_luma;
-  logic [1:0][1:0][COUNT_W-1:0] above_chroma;
-  logic [3:0][COUNT_W-1:0] left_luma;
-  logic [1:0][1:0][COUNT_W-1:0] left_chroma;
-  logic [15:0][COUNT_W-1:0] current_luma;
-  logic [1:0][3:0][COUNT_W-1:0] current_chroma;
 
   logic [STEPS-1:0] pending;
   logic [STEP_W-1:0] next_step;
@@ -175,39 +151,8 @@ module sqb_enc_cavlc
       .read_data (buffer_data)
   );
 
-  // Neighbour counts of the MB row above, one entry per MB column, in two banks of 64 columns so
-  // that each bank maps to a register file
-  for (genvar bank = 0; bank < STORE_BANKS; bank++) begin : g_store
-    sqb_ram_2p #(
-        .DEPTH(STORE_BANK_DEPTH),
-        .WIDTH(STORE_W)
-    ) u_store (
-        .clk       (clk),
-        .write     (store_write && (store_bank == bank)),
-        .write_addr(store_addr),
-        .write_data(store_write_data),
-        .read      (store_read && (store_bank == bank)),
-        .read_addr (store_addr),
-        .read_data (store_bank_data[bank])
-    );
-  end
-
-  if (STORE_BANKS > 1) begin : g_bank_select
-    assign store_bank = mb_x[MB_COL_W-1:STORE_ADDR_W];
-  end else begin : g_one_bank
-    assign store_bank = '0;
-  end
-  assign store_addr = STORE_ADDR_W'(mb_x);
-
-  always_ff @(posedge clk) begin
-    if (store_read) begin
-      store_read_bank <= store_bank;
-    end
-  end
-  assign store_read_data = store_bank_data[store_read_bank];
-
   // Read the header row and the counts above when a coded MB waits
-  assign store_read = (state == MB_IDLE) && (filled != '0) && !frame.stop;
+  assign store_read  = (state == MB_IDLE) && (filled != '0) && !frame.stop;
   assign store_write = (state == MB_DONE) && advance;
 
   always_comb begin
@@ -229,52 +174,6 @@ module sqb_enc_cavlc
       end else begin
         buffer_read_addr = {read_half, COEF_ROW_W'(next_step - STEP_W'(1))};
       end
-    end
-  end
-
-  // Counts of this MB as its neighbours see them
-  always_comb begin
-    for (int b = 0; b < 16; b++) begin
-      unique case (header.kind)
-        KIND_PCM:  current_luma[b] = PCM_COUNT;
-        KIND_SKIP: current_luma[b] = '0;
-        KIND_I16:  current_luma[b] = (cbp_luma != '0) ? header.luma_counts[b] : '0;
-        default:   current_luma[b] = cbp_luma[b/4] ? header.luma_counts[b] : '0;
-      endcase
-    end
-    for (int c = 0; c < 2; c++) begin
-      for (int b = 0; b < 4; b++) begin
-        unique case (header.kind)
-          KIND_PCM:  current_chroma[c][b] = PCM_COUNT;
-          KIND_SKIP: current_chroma[c][b] = '0;
-          default:   current_chroma[c][b] = (cbp_chroma == 2'd2) ? header.chroma_counts[4*c+b] : '0;
-        endcase
-      end
-    end
-  end
-
-  assign store_write_data = {
-    current_chroma[1][3],
-    current_chroma[1][2],
-    current_chroma[0][3],
-    current_chroma[0][2],
-    current_luma[15],
-    current_luma[14],
-    current_luma[11],
-    current_luma[10]
-  };
-
-  // Keep the counts above, and the right column as the next MB's left neighbour
-  always_ff @(posedge clk) begin
-    if (state == MB_HEADER) begin
-      above_luma   <= store_read_data[4*COUNT_W-1:0];
-      above_chroma <= store_read_data[STORE_W-1:4*COUNT_W];
-    end
-    if (store_write) begin
-      left_luma <= {current_luma[15], current_luma[13], current_luma[7], current_luma[5]};
-      left_chroma <= {
-        current_chroma[1][3], current_chroma[1][1], current_chroma[0][3], current_chroma[0][1]
-      };
     end
   end
 
@@ -330,80 +229,37 @@ module sqb_enc_cavlc
     return steps;
   endfunction
 
-  // nC of a block from its left and upper neighbours
-  function automatic logic [1:0] token_table(logic left_avail, logic [COUNT_W-1:0] left_count,
-                                             logic up_avail, logic [COUNT_W-1:0] up_count);
-    logic [COUNT_W-1:0] n;
-    if (left_avail && up_avail) begin
-      n = COUNT_W'(((COUNT_W + 1)'(left_count) + (COUNT_W + 1)'(up_count) + (COUNT_W + 1)'(1)) >> 1);
-    end else if (left_avail) begin
-      n = left_count;
-    end else if (up_avail) begin
-      n = up_count;
-    end else begin
-      n = '0;
-    end
-    if (n < COUNT_W'(2)) begin
-      return 2'd0;
-    end else if (n < COUNT_W'(4)) begin
-      return 2'd1;
-    end else if (n < COUNT_W'(8)) begin
-      return 2'd2;
-    end
-    return 2'd3;
-  endfunction
-
-  // Block kind, table and levels of the step whose row arrives now
+  // Block kind and levels of the step whose row arrives now
   always_comb begin
-    logic [1:0] x;
-    logic [1:0] y;
-    logic [1:0] x_left;
-    logic [1:0] y_up;
-    logic [3:0] block;
-    logic left_avail;
-    logic up_avail;
-    logic [COUNT_W-1:0] left_count;
-    logic [COUNT_W-1:0] up_count;
-    logic component;
-    logic [1:0] chroma_block;
-
-    block = (issue_step == STEP_W'(STEP_LUMA_DC)) ? 4'd0 : 4'(issue_step - STEP_W'(1));
-    x = {block[2], block[0]};
-    y = {block[3], block[1]};
-    x_left = x - 2'd1;
-    y_up = y - 2'd1;
-    component = (issue_step >= STEP_W'(STEP_CHROMA_AC + 4));
-    chroma_block = 2'(issue_step - STEP_W'(STEP_CHROMA_AC));
-
     issue_levels = buffer_data;
     if (issue_step == STEP_W'(STEP_CR_DC)) begin
       issue_levels = buffer_data >> (4 * LEVEL_W);
     end
-
     if (issue_step < STEP_W'(STEP_CB_DC)) begin
       issue_kind = ((issue_step != STEP_W'(STEP_LUMA_DC)) && (header.kind == KIND_I16)) ? BLOCK_AC
           : BLOCK_LUMA;
-      left_avail = (x != '0) || header.avail_a;
-      left_count = (x != '0) ? current_luma[{y[1], x_left[1], y[0], x_left[0]}] : left_luma[y];
-      up_avail = (y != '0) || header.avail_b;
-      up_count = (y != '0) ? current_luma[{y_up[1], x[1], y_up[0], x[0]}] : above_luma[x];
     end else if (issue_step < STEP_W'(STEP_CHROMA_AC)) begin
       issue_kind = BLOCK_CHROMA_DC;
-      left_avail = 1'b0;
-      left_count = '0;
-      up_avail   = 1'b0;
-      up_count   = '0;
     end else begin
       issue_kind = BLOCK_AC;
-      left_avail = chroma_block[0] || header.avail_a;
-      left_count = chroma_block[0] ? current_chroma[component][{chroma_block[1], 1'b0}]
-          : left_chroma[component][chroma_block[1]];
-      up_avail = chroma_block[1] || header.avail_b;
-      up_count = chroma_block[1] ? current_chroma[component][{1'b0, chroma_block[0]}]
-          : above_chroma[component][chroma_block[0]];
     end
-    issue_table = token_table(left_avail, left_count, up_avail, up_count);
   end
+
+  sqb_enc_cavlc_counts u_counts (
+      .clk          (clk),
+      .kind         (header.kind),
+      .cbp          (header.cbp),
+      .luma_counts  (header.luma_counts),
+      .chroma_counts(header.chroma_counts),
+      .avail_a      (header.avail_a),
+      .avail_b      (header.avail_b),
+      .mb_x         (mb_x),
+      .store_read   (store_read),
+      .store_write  (store_write),
+      .above_load   (state == MB_HEADER),
+      .step         (issue_step),
+      .table_index  (issue_table)
+  );
 
   sqb_enc_cavlc_block u_block (
       .clk      (clk),

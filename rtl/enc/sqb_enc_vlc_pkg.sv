@@ -16,6 +16,14 @@ package sqb_enc_vlc_pkg;
     BLOCK_CHROMA_DC
   } block_kind_e;
 
+  // Residual blocks of an MB in coding order: luma DC, sixteen luma, Cb and Cr DC, eight chroma AC
+  localparam int unsigned STEPS = 27;
+  localparam int unsigned STEP_W = 5;
+  localparam int unsigned STEP_LUMA_DC = 0;
+  localparam int unsigned STEP_CB_DC = 17;
+  localparam int unsigned STEP_CR_DC = 18;
+  localparam int unsigned STEP_CHROMA_AC = 19;
+
   localparam int unsigned UE_W = 15;
 
   // Exp-Golomb ue(v) of a value below 2^15

@@ -120,7 +120,7 @@ module sqb_enc_cavlc_block
     endcase
   endfunction
 
-  // Take a block when the scan is free and a set will be free for it
+  // Take a block while the scan is free
   assign in_ready = !scan_busy;
 
   // Pick the highest remaining nonzero level

@@ -210,6 +210,9 @@ wrong in its ``coeff_token`` table must be caught.
    * - ``test_full_buffer_and_stop``
      - A full stream buffer that stalls the codes, then a stop that drains
        them.
+   * - ``test_frames_decode`` (entry ``enc_entropy``)
+     - Both units together, from coefficient rows to beats: IDR, I and P
+       frames equal to the writer's bytes and decoded by FFmpeg's decoder.
 
 The bound checkers (``dv/tests/enc/checkers``) assert the handshakes, the
 exactly-once and in-order release of MBs, the header counts, the level

@@ -25,9 +25,14 @@ def unit(name, top):
 
 
 ENC_SUITE = [
-    # Entropy coder and stream writer, each alone
+    # Entropy coder and stream writer, each alone and together
     {**unit("cavlc", "sqb_enc_cavlc_tb"), "random_init": "sqb_enc_cavlc_tb"},
     {**unit("stream", "sqb_enc_stream_tb"), "random_init": "sqb_enc_stream_tb"},
+    {
+        **unit("entropy", "sqb_enc_entropy_tb"),
+        "filelists": ["dv/tests/enc/unit/entropy/entropy_tb.f", "rtl/macro_models.f"],
+        "sources": checkers("cavlc", "stream") + ["dv/tests/enc/unit/entropy/sqb_enc_entropy_tb.sv"],
+    },
     {
         "name": "enc_cavlc_writer",
         "block": "enc",

@@ -1,0 +1,2 @@
+-f rtl/enc/cavlc.f
+-f rtl/enc/stream.f

@@ -48,8 +48,9 @@ Mode decision writes the rows of an MB with ``coef.wr_valid`` and then
 pulses ``coef.commit``. It can start an MB only while ``coef.space`` is high,
 which means that a half is free. The coder pulses ``coef.taken`` when it has
 sent the MB's last code, and ``coef.taken_last`` with it for the frame's last
-MB. Every MB passes through the buffer, P_Skip included. Rows that an MB
-does not use need not be written.
+MB. Every MB passes through the buffer, P_Skip included. The rows of blocks
+that the coded block pattern leaves out are not read, so they need not be
+written.
 
 The header's ``luma_counts`` and ``chroma_counts`` give the nonzero levels of
 each luma block and chroma AC block. For I16x16 they count the AC levels
@@ -57,7 +58,8 @@ only. The coder takes the neighbour counts from them rather than from its
 own scan, so that the table of a block is known before the block is
 scanned. Counts of blocks that the coded block pattern leaves out are taken
 as 0, those of an I_PCM MB as 16 and those of a P_Skip MB as 0. The bound
-checker asserts that each count equals the nonzero levels of its block.
+checker asserts that the count of every block that is read equals its
+nonzero levels.
 
 Macroblock layer
 ~~~~~~~~~~~~~~~~
@@ -115,11 +117,10 @@ reaches the block coder is within that clamp.
 
 The table of ``coeff_token`` is chosen by nC from the left and upper blocks,
 in ``sqb_enc_cavlc_counts``. Neighbours inside the MB come from the header
-counts. Across the left MB
-edge the coder keeps the right column of the previous MB in registers, and
-across the upper edge it keeps the bottom row of each MB column in a store
-of 128 entries of 40 bits (four luma counts and two counts of each chroma
-component), in two 64-entry register files. ``avail_a`` and ``avail_b`` of
+counts. Across the left MB edge the coder keeps the right column of the
+previous MB in registers, and across the upper edge it keeps the bottom row
+of each MB column in a store of 128 entries of 40 bits (four luma counts and
+two counts of each chroma component), in two 64-entry register files. ``avail_a`` and ``avail_b`` of
 the header say whether those MBs are available. The coder counts the MB
 column itself from the frame width, because every MB of the frame passes
 through it in raster order.
@@ -161,7 +162,9 @@ until the next ``frame.start``, and ``stat.stream_bytes`` stays at
 drops every code and holds ``bits.ready`` high, so the coder can always
 finish its MB. While ``frame.stop`` is high the coder finishes the MB it has
 started, then releases every committed MB without coding it, each with a
-``coef.taken`` pulse and without ``coef.taken_last``. Beats of a stopped
+``coef.taken`` pulse and without ``coef.taken_last``. Frame control must
+keep ``frame.stop`` high until every committed MB has been taken, and start
+the next frame only then. Beats of a stopped
 frame that are still in the stream buffer are dropped at the next
 ``frame.start``, and ``out.level`` reads 0 until they are gone.
 

@@ -36,6 +36,11 @@ ENC_SUITE = [
     {**unit("cavlc", "sqb_enc_cavlc_tb"), "random_init": "sqb_enc_cavlc_tb"},
     {**unit("stream", "sqb_enc_stream_tb"), "random_init": "sqb_enc_stream_tb"},
     {
+        **unit("entropy", "sqb_enc_entropy_tb"),
+        "filelists": ["dv/tests/enc/unit/entropy/entropy_tb.f", "rtl/macro_models.f"],
+        "sources": checkers("cavlc", "stream") + ["dv/tests/enc/unit/entropy/sqb_enc_entropy_tb.sv"],
+    },
+    {
         "name": "enc_cavlc_writer",
         "block": "enc",
         "kind": "pytest",

@@ -37,7 +37,7 @@ ENC_SUITE = [
     {**unit("stream", "sqb_enc_stream_tb"), "random_init": "sqb_enc_stream_tb"},
     {
         **unit("entropy", "sqb_enc_entropy_tb"),
-        "filelists": ["dv/tests/enc/unit/entropy/entropy_tb.f", "rtl/macro_models.f"],
+        "filelists": ["rtl/enc/enc.f", "dv/tests/enc/unit/entropy/entropy_tb.f", "rtl/macro_models.f"],
         "sources": checkers("cavlc", "stream") + ["dv/tests/enc/unit/entropy/sqb_enc_entropy_tb.sv"],
     },
     {

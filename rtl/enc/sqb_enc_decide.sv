@@ -421,6 +421,9 @@ module sqb_enc_decide
         // QP, lambda, vectors and candidates
         STATE_SETUP: begin
           setup_step <= setup_step + 2'd1;
+          if (setup_step == 2'd1) begin
+            lambda <= lambda_of(qp);
+          end
           if (setup_step == 2'd0) begin
             logic signed [QP_W+2:0] offset_qp;
             offset_qp = $signed((QP_W + 3)'(frame.cfg.qp)) + (QP_W + 3)'(side_rec.qp_offset);
@@ -432,11 +435,10 @@ module sqb_enc_decide
               qp <= QP_W'(offset_qp);
             end
           end
-          if (setup_step == 2'd1) begin
+          if (setup_step == 2'd2) begin
             logic inter;
             logic [CANDIDATES-1:0] wanted;
             mv_t [CANDIDATES-1:0] vectors;
-            lambda <= lambda_of(qp);
             inter = p_frame && !side_rec.flags[SIDE_FLAG_INTRA];
             vectors[0] = mv_skip;
             vectors[1] = '0;

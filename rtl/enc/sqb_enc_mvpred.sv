@@ -11,11 +11,19 @@ module sqb_enc_mvpred
     input nb_info_t nb_c,
     input nb_info_t nb_d,
 
-    // Median predictor and P_Skip vector, registered
+    // Median predictor and P_Skip vector, two cycles after the neighbours
     output mv_t mvp,
     output mv_t mv_skip
 );
   logic unused_modes;
+  logic ref_a_q;
+  logic ref_b_q;
+  logic ref_c_q;
+  mv_t  mv_a_q;
+  mv_t  mv_b_q;
+  mv_t  mv_c_q;
+  logic only_a_q;
+  logic skip_zero_q;
 
   assign unused_modes = ^{nb_a.edge_modes, nb_b.edge_modes, nb_c.edge_modes, nb_d.edge_modes};
 
@@ -38,60 +46,56 @@ module sqb_enc_mvpred
     return third;
   endfunction
 
+  // First cycle: references and vectors of A, B and C after the fallbacks
   always_ff @(posedge clk) begin
-    logic ref_a;
-    logic ref_b;
-    logic ref_c;
     logic avail_c;
-    mv_t  mv_a;
-    mv_t  mv_b;
-    mv_t  mv_c;
-    mv_t  predicted;
-
-    // C falls back to D where C is outside the picture or slice
-    ref_a = has_ref(nb_a.avail, nb_a.kind);
-    ref_b = has_ref(nb_b.avail, nb_b.kind);
-    mv_a  = ref_a ? nb_a.mv : '0;
-    mv_b  = ref_b ? nb_b.mv : '0;
+    ref_a_q <= has_ref(nb_a.avail, nb_a.kind);
+    ref_b_q <= has_ref(nb_b.avail, nb_b.kind);
+    mv_a_q  <= has_ref(nb_a.avail, nb_a.kind) ? nb_a.mv : '0;
+    mv_b_q  <= has_ref(nb_b.avail, nb_b.kind) ? nb_b.mv : '0;
     if (nb_c.avail) begin
       avail_c = 1'b1;
-      ref_c = has_ref(nb_c.avail, nb_c.kind);
-      mv_c = ref_c ? nb_c.mv : '0;
+      ref_c_q <= has_ref(nb_c.avail, nb_c.kind);
+      mv_c_q  <= has_ref(nb_c.avail, nb_c.kind) ? nb_c.mv : '0;
     end else begin
       avail_c = nb_d.avail;
-      ref_c = has_ref(nb_d.avail, nb_d.kind);
-      mv_c = ref_c ? nb_d.mv : '0;
+      ref_c_q <= has_ref(nb_d.avail, nb_d.kind);
+      mv_c_q  <= has_ref(nb_d.avail, nb_d.kind) ? nb_d.mv : '0;
     end
 
     // With only A in the picture, B and C take A's vector and reference
-    if (!nb_b.avail && !avail_c && nb_a.avail) begin
-      ref_b = ref_a;
-      ref_c = ref_a;
-      mv_b  = mv_a;
-      mv_c  = mv_a;
-    end
-
-    if (ref_a && !ref_b && !ref_c) begin
-      predicted = mv_a;
-    end else if (!ref_a && ref_b && !ref_c) begin
-      predicted = mv_b;
-    end else if (!ref_a && !ref_b && ref_c) begin
-      predicted = mv_c;
-    end else begin
-      predicted.x = median(mv_a.x, mv_b.x, mv_c.x);
-      predicted.y = median(mv_a.y, mv_b.y, mv_c.y);
-    end
-    mvp <= predicted;
+    only_a_q <= !nb_b.avail && !avail_c && nb_a.avail;
 
     // P_Skip: zero at a missing A or B, or a still A or B with reference 0
-    if (!nb_a.avail || !nb_b.avail || (has_ref(
-            nb_a.avail, nb_a.kind
-        ) && nb_a.mv == '0) || (has_ref(
-            nb_b.avail, nb_b.kind
-        ) && nb_b.mv == '0)) begin
-      mv_skip <= '0;
+    skip_zero_q <= !nb_a.avail || !nb_b.avail || (has_ref(
+        nb_a.avail, nb_a.kind
+    ) && nb_a.mv == '0) || (has_ref(
+        nb_b.avail, nb_b.kind
+    ) && nb_b.mv == '0);
+  end
+
+  // Second cycle: the median rule
+  always_ff @(posedge clk) begin
+    logic ref_b;
+    logic ref_c;
+    mv_t  mv_b;
+    mv_t  mv_c;
+    mv_t  predicted;
+    ref_b = only_a_q ? ref_a_q : ref_b_q;
+    ref_c = only_a_q ? ref_a_q : ref_c_q;
+    mv_b  = only_a_q ? mv_a_q : mv_b_q;
+    mv_c  = only_a_q ? mv_a_q : mv_c_q;
+    if (ref_a_q && !ref_b && !ref_c) begin
+      predicted = mv_a_q;
+    end else if (!ref_a_q && ref_b && !ref_c) begin
+      predicted = mv_b;
+    end else if (!ref_a_q && !ref_b && ref_c) begin
+      predicted = mv_c;
     end else begin
-      mv_skip <= predicted;
+      predicted.x = median(mv_a_q.x, mv_b.x, mv_c.x);
+      predicted.y = median(mv_a_q.y, mv_b.y, mv_c.y);
     end
+    mvp <= predicted;
+    mv_skip <= skip_zero_q ? '0 : predicted;
   end
 endmodule

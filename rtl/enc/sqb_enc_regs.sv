@@ -44,7 +44,7 @@ module sqb_enc_regs
   localparam int unsigned ROWS_W = 12;
   localparam int unsigned MB_ROWS_W = 8;
   localparam int unsigned EXTENT_W = AXI_AW + ROWS_W;
-  localparam int unsigned SETTLE_CYCLES = 6;
+  localparam int unsigned SETTLE_CYCLES = 7;
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
   localparam int unsigned PLANES = 4;
 
@@ -221,6 +221,7 @@ module sqb_enc_regs
   logic [1:0][1:0][MB_ROWS_W-1:0] mb_rows_q;
   logic [PLANES-1:0][AXI_AW-1:0] plane_base;
   logic [1:0][AXI_AW-1:0] stride_q;
+  logic [1:0][1:0][1:0][AXI_AW/2+3:0] partial;
   logic [1:0][AXI_AW/2+MB_ROWS_W-1:0] extent_low;
   logic [1:0][AXI_AW/2+MB_ROWS_W-1:0] extent_high;
   logic [PLANES-1:0][EXTENT_W:0] plane_low;
@@ -520,12 +521,20 @@ module sqb_enc_regs
   end
 
   // A luma plane spans stride * 16 rows per MB row and a chroma plane half of that: the REC and REF
-  // stride halves times the MB rows
+  // stride halves times the MB rows, each as two products of four rows' bits, then their sum
   always_ff @(posedge clk) begin
     for (int frame_index = 0; frame_index < 2; frame_index++) begin
-      extent_low[frame_index] <= stride_q[frame_index][AXI_AW/2-1:0] * mb_rows_q[frame_index][0];
-      extent_high[frame_index] <= stride_q[frame_index][AXI_AW-1:AXI_AW/2] *
-          mb_rows_q[frame_index][1];
+      for (int half = 0; half < 2; half++) begin
+        for (int nibble = 0; nibble < 2; nibble++) begin
+          partial[frame_index][half][nibble] <=
+              stride_q[frame_index][AXI_AW/2*half+:AXI_AW/2] *
+              mb_rows_q[frame_index][half][4*nibble+:4];
+        end
+      end
+      extent_low[frame_index] <= (AXI_AW / 2 + MB_ROWS_W)'(partial[frame_index][0][0]) +
+          ((AXI_AW / 2 + MB_ROWS_W)'(partial[frame_index][0][1]) << 4);
+      extent_high[frame_index] <= (AXI_AW / 2 + MB_ROWS_W)'(partial[frame_index][1][0]) +
+          ((AXI_AW / 2 + MB_ROWS_W)'(partial[frame_index][1][1]) << 4);
     end
   end
 

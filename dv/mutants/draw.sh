@@ -1,13 +1,13 @@
 #!/usr/bin/env bash
 # Draw mutant lines
 #
-# Usage: [MUTANT_BLOCK=hdr] dv/mutants/draw.sh [COMMIT] > rows.tsv
+# Usage: [MUTANT_BLOCK=hdr|enc] dv/mutants/draw.sh [COMMIT] > rows.tsv
 #
 # Candidate statements of the block's units are shuffled once with a keyed
 # random stream, so the same commit and seed always give the same draw. A
 # drawn line that no operator matches is skipped and the next one is taken.
 # The output rows are appended to the block's mutant table by hand
-# (dv/mutants/mutants.tsv, or dv/tests/hdr/mutants.tsv for the HDR block),
+# (dv/mutants/mutants.tsv, or dv/tests/<block>/mutants.tsv for the HDR and encoder blocks),
 # never redrawn over it.
 set -euo pipefail
 
@@ -19,12 +19,28 @@ export MUTANT_PREFIX=${MUTANT_PREFIX:-m}
 block=${MUTANT_BLOCK:-bnn}
 if [[ $block == hdr ]]; then
   units="host ctrl dma merge tone window denoise stats"
+elif [[ $block == enc ]]; then
+  units="host ctrl dma refwin mc intra decide tq cavlc stream"
 else
   units="host seq dma wbuf spad array post"
 fi
 
 # Give the files of one unit
 unit_files() {
+  if [[ $block == enc ]]; then
+    case $1 in
+      host) echo "rtl/enc/sqb_enc_regs.sv" ;;
+      dma) echo "rtl/enc/sqb_enc_dma_rd.sv rtl/enc/sqb_enc_dma_wr.sv rtl/enc/sqb_enc_srcbuf.sv rtl/enc/sqb_enc_side.sv" ;;
+      intra) echo "rtl/enc/sqb_enc_intra.sv rtl/enc/sqb_enc_intra_i4.sv" ;;
+      decide) echo "rtl/enc/sqb_enc_decide.sv rtl/enc/sqb_enc_decide_intra.sv rtl/enc/sqb_enc_mvpred.sv" \
+        "rtl/enc/sqb_enc_satd.sv rtl/enc/sqb_enc_band.sv rtl/enc/sqb_enc_bitbound.sv" ;;
+      tq) echo "rtl/enc/sqb_enc_tq.sv rtl/enc/sqb_enc_tq_fwd.sv rtl/enc/sqb_enc_tq_quant.sv" \
+        "rtl/enc/sqb_enc_tq_deq.sv rtl/enc/sqb_enc_tq_inv.sv" ;;
+      cavlc) echo "rtl/enc/sqb_enc_cavlc.sv rtl/enc/sqb_enc_cavlc_block.sv rtl/enc/sqb_enc_cavlc_counts.sv" ;;
+      *) echo "rtl/enc/sqb_enc_$1.sv" ;;
+    esac
+    return
+  fi
   if [[ $block != hdr ]]; then
     echo "rtl/$1/*.sv"
     return
@@ -39,6 +55,16 @@ unit_files() {
 
 # Name the unit test that runs a unit's mutants
 unit_test() {
+  if [[ $block == enc ]]; then
+    case $1 in
+      host) printf 'enc_top_host\tdv/tests/enc/test_host.py' ;;
+      ctrl) printf 'enc_top_errors\tdv/tests/enc/test_errors.py' ;;
+      dma | decide) printf 'enc_top_frames\tdv/tests/enc/test_frames.py' ;;
+      refwin | mc) printf 'enc_mc\tdv/tests/enc/unit/mc/test_mc.py' ;;
+      *) printf 'enc_%s\tdv/tests/enc/unit/%s/test_%s.py' "$1" "$1" "$1" ;;
+    esac
+    return
+  fi
   if [[ $block != hdr ]]; then
     printf '%s\t%s' "$1" "dv/tests/unit/$1/test_$1.py"
     return

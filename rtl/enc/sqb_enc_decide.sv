@@ -435,7 +435,7 @@ module sqb_enc_decide
               qp <= QP_W'(offset_qp);
             end
           end
-          if (setup_step == 2'd2) begin
+          if (setup_step == 2'd3) begin
             logic inter;
             logic [CANDIDATES-1:0] wanted;
             mv_t [CANDIDATES-1:0] vectors;

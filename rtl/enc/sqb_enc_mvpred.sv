@@ -11,7 +11,7 @@ module sqb_enc_mvpred
     input nb_info_t nb_c,
     input nb_info_t nb_d,
 
-    // Median predictor and P_Skip vector, two cycles after the neighbours
+    // Median predictor and P_Skip vector, three cycles after the neighbours
     output mv_t mvp,
     output mv_t mv_skip
 );
@@ -24,6 +24,13 @@ module sqb_enc_mvpred
   mv_t  mv_c_q;
   logic only_a_q;
   logic skip_zero_q;
+  mv_t  mv_a_r;
+  mv_t  mv_b_r;
+  mv_t  mv_c_r;
+  logic take_a;
+  logic take_b;
+  logic take_c;
+  logic skip_zero_r;
 
   assign unused_modes = ^{nb_a.edge_modes, nb_b.edge_modes, nb_c.edge_modes, nb_d.edge_modes};
 
@@ -74,28 +81,35 @@ module sqb_enc_mvpred
     ) && nb_b.mv == '0);
   end
 
-  // Second cycle: the median rule
+  // Second cycle: the fallback to A and the rule's case
   always_ff @(posedge clk) begin
     logic ref_b;
     logic ref_c;
-    mv_t  mv_b;
-    mv_t  mv_c;
-    mv_t  predicted;
     ref_b = only_a_q ? ref_a_q : ref_b_q;
     ref_c = only_a_q ? ref_a_q : ref_c_q;
-    mv_b  = only_a_q ? mv_a_q : mv_b_q;
-    mv_c  = only_a_q ? mv_a_q : mv_c_q;
-    if (ref_a_q && !ref_b && !ref_c) begin
-      predicted = mv_a_q;
-    end else if (!ref_a_q && ref_b && !ref_c) begin
-      predicted = mv_b;
-    end else if (!ref_a_q && !ref_b && ref_c) begin
-      predicted = mv_c;
+    mv_a_r <= mv_a_q;
+    mv_b_r <= only_a_q ? mv_a_q : mv_b_q;
+    mv_c_r <= only_a_q ? mv_a_q : mv_c_q;
+    take_a <= ref_a_q && !ref_b && !ref_c;
+    take_b <= !ref_a_q && ref_b && !ref_c;
+    take_c <= !ref_a_q && !ref_b && ref_c;
+    skip_zero_r <= skip_zero_q;
+  end
+
+  // Third cycle: the single reference neighbour's vector or the median
+  always_ff @(posedge clk) begin
+    mv_t predicted;
+    if (take_a) begin
+      predicted = mv_a_r;
+    end else if (take_b) begin
+      predicted = mv_b_r;
+    end else if (take_c) begin
+      predicted = mv_c_r;
     end else begin
-      predicted.x = median(mv_a_q.x, mv_b.x, mv_c.x);
-      predicted.y = median(mv_a_q.y, mv_b.y, mv_c.y);
+      predicted.x = median(mv_a_r.x, mv_b_r.x, mv_c_r.x);
+      predicted.y = median(mv_a_r.y, mv_b_r.y, mv_c_r.y);
     end
     mvp <= predicted;
-    mv_skip <= skip_zero_q ? '0 : predicted;
+    mv_skip <= skip_zero_r ? '0 : predicted;
   end
 endmodule

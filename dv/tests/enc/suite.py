@@ -19,18 +19,25 @@ def unit(name, top):
         "block": "enc",
         "tests": f"dv/tests/enc/unit/{name}/test_{name}.py",
         "top": top,
-        "filelists": [f"rtl/enc/{name}.f", "rtl/macro_models.f"],
+        "filelists": ["rtl/enc/enc.f", f"rtl/enc/{name}.f", "rtl/macro_models.f"],
         "sources": checkers(name) + [f"dv/tests/enc/unit/{name}/{top}.sv"],
     }
 
 
 ENC_SUITE = [
-    # Entropy coder and stream writer, each alone and together
+    {
+        "name": "enc_model",
+        "block": "enc",
+        "kind": "pytest",
+        "tests": "dv/tests/enc/model",
+    },
+    # Transform unit, entropy coder and stream writer, each alone, and the coder and writer together
+    {**unit("tq", "sqb_enc_tq_tb"), "random_init": "sqb_enc_tq"},
     {**unit("cavlc", "sqb_enc_cavlc_tb"), "random_init": "sqb_enc_cavlc_tb"},
     {**unit("stream", "sqb_enc_stream_tb"), "random_init": "sqb_enc_stream_tb"},
     {
         **unit("entropy", "sqb_enc_entropy_tb"),
-        "filelists": ["dv/tests/enc/unit/entropy/entropy_tb.f", "rtl/macro_models.f"],
+        "filelists": ["rtl/enc/enc.f", "dv/tests/enc/unit/entropy/entropy_tb.f", "rtl/macro_models.f"],
         "sources": checkers("cavlc", "stream") + ["dv/tests/enc/unit/entropy/sqb_enc_entropy_tb.sv"],
     },
     {

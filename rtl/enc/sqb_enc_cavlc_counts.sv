@@ -63,7 +63,10 @@ module sqb_enc_cavlc_counts
   if (STORE_BANKS > 1) begin : g_bank_select
     assign store_bank = mb_x[MB_COL_W-1:STORE_ADDR_W];
   end else begin : g_one_bank
+    // A narrow build's columns fit one bank, so the upper column bits stay 0
+    logic unused_column;
     assign store_bank = '0;
+    assign unused_column = ^mb_x[MB_COL_W-1:STORE_ADDR_W];
   end
   assign store_addr = STORE_ADDR_W'(mb_x);
 

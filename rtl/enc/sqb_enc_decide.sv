@@ -145,6 +145,7 @@ module sqb_enc_decide
   logic [3:0][3:0] chroma_blocks;
   logic [3:0][SATD_SUM_W-1:0] chroma_satd;
   logic [1:0] chroma_mode;
+  logic [1:0] chroma_best;
 
   // Choice
   winner_e winner;
@@ -420,6 +421,9 @@ module sqb_enc_decide
         // QP, lambda, vectors and candidates
         STATE_SETUP: begin
           setup_step <= setup_step + 2'd1;
+          if (setup_step == 2'd1) begin
+            lambda <= lambda_of(qp);
+          end
           if (setup_step == 2'd0) begin
             logic signed [QP_W+2:0] offset_qp;
             offset_qp = $signed((QP_W + 3)'(frame.cfg.qp)) + (QP_W + 3)'(side_rec.qp_offset);
@@ -431,11 +435,10 @@ module sqb_enc_decide
               qp <= QP_W'(offset_qp);
             end
           end
-          if (setup_step == 2'd1) begin
+          if (setup_step == 2'd2) begin
             logic inter;
             logic [CANDIDATES-1:0] wanted;
             mv_t [CANDIDATES-1:0] vectors;
-            lambda <= lambda_of(qp);
             inter = p_frame && !side_rec.flags[SIDE_FLAG_INTRA];
             vectors[0] = mv_skip;
             vectors[1] = '0;
@@ -806,14 +809,19 @@ module sqb_enc_decide
 
   always_comb begin
     logic [SATD_SUM_W-1:0] best;
-    chroma_mode = CHROMA_DC;
+    chroma_best = CHROMA_DC;
     best = chroma_satd[CHROMA_DC];
     for (int mode = 3; mode >= 0; mode--) begin
       if (chroma_avail[mode] && chroma_satd[mode] <= best) begin
-        chroma_mode = 2'(mode);
+        chroma_best = 2'(mode);
         best = chroma_satd[mode];
       end
     end
+  end
+
+  // Register the chosen chroma mode, so that the final pass's request starts at a flop
+  always_ff @(posedge clk) begin
+    chroma_mode <= chroma_best;
   end
 
   // Final pass: the winner's predictions, then its blocks through the transform

@@ -7,7 +7,6 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from enc.suite import ENC_SUITE  # noqa: E402
 from hdr.suite import HDR_SUITE  # noqa: E402
-from enc.suite import ENC_SUITE  # noqa: E402
 
 DEFAULT = ["rtl/sqb_default.f", "rtl/macro_models.f"]
 

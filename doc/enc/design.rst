@@ -581,8 +581,9 @@ bits to the byte boundary.
 The beat assembler collects 16 bytes, byte ``k`` of a beat in lane ``k``, and
 holds a full beat until the next byte or the frame end, so that the frame's
 last beat always carries ``beat_last``. ``BITS_FRAME_END`` pushes the last
-beat with strobes on its live bytes and sets ``out.flushed``, which stays set
-until the next ``frame.start``. ``stat.stream_bytes`` counts every byte
+beat with strobes on its live bytes and sets ``out.final_beat``.
+``out.flushed`` rises once that beat has left the stream buffer. Both stay
+set until the next ``frame.start``. ``stat.stream_bytes`` counts every byte
 written.
 
 The stream buffer is a ``sqb_ram_fifo`` of 64 beats in two register files

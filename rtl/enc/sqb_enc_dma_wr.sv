@@ -77,6 +77,7 @@ module sqb_enc_dma_wr
   logic [PAGE_W:0] page_room;
   logic [BURST_W-1:0] out_beats;
   logic out_ready;
+  logic drain_stream;
   logic [OUT_LEVEL_W-1:0] claimed;
   logic [OUT_LEVEL_W-1:0] available;
 
@@ -250,7 +251,10 @@ module sqb_enc_dma_wr
     end
   end
 
-  assign out_ready = !blocked && (available != '0) && (OUT_LEVEL_W'(out_beats) <= available);
+  // After an overflow the stream's bytes below OUT_SIZE still go out, unless a write failed
+  assign drain_stream = out.overflow && !error_seen;
+  assign out_ready = (!blocked || drain_stream) && (available != '0) &&
+      (OUT_LEVEL_W'(out_beats) <= available);
 
   always_ff @(posedge clk) begin
     if (!flush_n) begin
@@ -456,5 +460,6 @@ module sqb_enc_dma_wr
 
   // Idle once every group is drained or discarded and every burst has its response
   assign err.idle = ((fill_seq == drain_seq) || blocked) && (outstanding == '0) &&
-      !m_axi_awvalid && !rec.commit && !rec.wr_valid;
+      !m_axi_awvalid && !rec.commit && !rec.wr_valid &&
+      !(drain_stream && out.level != '0);
 endmodule

@@ -36,7 +36,8 @@ interface sqb_enc_out_if;
       output beat_ready,
       input beat_data,
       input beat_strb,
-      input beat_last
+      input beat_last,
+      input overflow
   );
   modport ctrl(input overflow, input flushed);
 endinterface

@@ -464,7 +464,8 @@ module sqb_enc_stream
   assign out.beat_last = fifo_out_data[AXI_DW+AXI_STRBW];
   assign out.level = purging ? '0 : OUT_LEVEL_W'(fifo_count);
   assign out.overflow = overflow;
-  assign out.final_beat = flushed;
+  // The last beat is in the buffer once the stream is flushed or has reached OUT_SIZE
+  assign out.final_beat = flushed || overflow;
 
   // The frame's stream is handed over once its last beat has left the buffer
   assign out.flushed = flushed && (fifo_count == '0) && !fifo_in_valid;

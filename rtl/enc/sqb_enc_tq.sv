@@ -75,6 +75,9 @@ module sqb_enc_tq
   logic hold_in_ready;
   logic [HOLD_W-1:0] hold_in;
   logic hold_valid;
+  logic fifo_valid;
+  logic fifo_pop;
+  logic [HOLD_W-1:0] fifo_out;
   logic hold_pop;
   logic [HOLD_W-1:0] hold_out;
   tag_t hold_tag;
@@ -259,12 +262,12 @@ module sqb_enc_tq
       if (fwd_group == 1'(LUMA)) begin
         luma_dc[luma_dc_index(fwd_tag.block[3:0])] <= fwd_data[0];
       end else begin
-        chroma_dc[3'(fwd_tag.block - BLOCK_W'(FIRST_CHROMA_BLOCK))] <= fwd_data[0];
+        chroma_dc[3'(fwd_tag.block-BLOCK_W'(FIRST_CHROMA_BLOCK))] <= fwd_data[0];
       end
       if (fwd_tag.closes_group) begin
         group_qp_div[fwd_group] <= fwd_tag.qp_div;
         group_qp_rem[fwd_group] <= fwd_tag.qp_rem;
-        group_intra[fwd_group] <= fwd_tag.intra;
+        group_intra[fwd_group]  <= fwd_tag.intra;
       end
     end
   end
@@ -296,15 +299,14 @@ module sqb_enc_tq
 
   // Order levels by scan and count them
   always_comb begin
-    lvl_data_next = '0;
+    lvl_data_next  = '0;
     lvl_count_next = '0;
     for (int position = 0; position < 16; position++) begin
       lvl_count_next = lvl_count_next + COUNT_W'(quant_level[position] != '0);
     end
     for (int scan = 0; scan < 16; scan++) begin
       logic signed [LVL_W-1:0] level;
-      level = (quant_tag.shape == SHAPE_CHROMA_DC) ? quant_level[scan] :
-          quant_level[ZIGZAG[scan]];
+      level = (quant_tag.shape == SHAPE_CHROMA_DC) ? quant_level[scan] : quant_level[ZIGZAG[scan]];
       lvl_data_next[LEVEL_W*scan+:LEVEL_W] = LEVEL_W'($signed(level));
     end
   end
@@ -312,7 +314,7 @@ module sqb_enc_tq
   // Name the coefficient buffer row
   always_comb begin
     case (quant_tag.shape)
-      SHAPE_LUMA_DC: lvl_row_next = COEF_ROW_W'(COEF_ROW_LUMA_DC);
+      SHAPE_LUMA_DC:   lvl_row_next = COEF_ROW_W'(COEF_ROW_LUMA_DC);
       SHAPE_CHROMA_DC: lvl_row_next = COEF_ROW_W'(COEF_ROW_CHROMA_DC);
       default: begin
         if (quant_tag.block < BLOCK_W'(FIRST_CHROMA_BLOCK)) begin
@@ -334,14 +336,14 @@ module sqb_enc_tq
   end
 
   always_ff @(posedge clk) begin
-    tq.lvl_row <= lvl_row_next;
-    tq.lvl_data <= lvl_data_next;
+    tq.lvl_row   <= lvl_row_next;
+    tq.lvl_data  <= lvl_data_next;
     tq.lvl_count <= lvl_count_next;
   end
 
   // Hold AC blocks until their DC values are known
   assign hold_push = quant_valid && (quant_tag.shape == SHAPE_AC);
-  assign hold_in = {quant_tag, quant_level[15:1]};
+  assign hold_in   = {quant_tag, quant_level[15:1]};
 
   sqb_ram_fifo #(
       .WIDTH (HOLD_W),
@@ -353,14 +355,33 @@ module sqb_enc_tq
       .in_valid (hold_push),
       .in_ready (hold_in_ready),
       .in_data  (hold_in),
-      .out_valid(hold_valid),
-      .out_ready(hold_pop),
-      .out_data (hold_out),
+      .out_valid(fifo_valid),
+      .out_ready(fifo_pop),
+      .out_data (fifo_out),
       .count    (hold_count)
   );
 
+  // Stage the head of the hold FIFO in a register, so that the dequantizer starts at a flop
+  assign fifo_pop = fifo_valid && (!hold_valid || hold_pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+    end else if (fifo_pop) begin
+      hold_valid <= 1'b1;
+    end else if (hold_pop) begin
+      hold_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fifo_pop) begin
+      hold_out <= fifo_out;
+    end
+  end
+
   always_comb begin
-    hold_tag = tag_t'(hold_out[HOLD_W-1-:$bits(tag_t)]);
+    hold_tag   = tag_t'(hold_out[HOLD_W-1-:$bits(tag_t)]);
     hold_level = {hold_out[15*LVL_W-1:0], LVL_W'(0)};
     hold_group = (hold_tag.block >= BLOCK_W'(FIRST_CHROMA_BLOCK)) ? 1'(CHROMA) : 1'(LUMA);
   end
@@ -376,7 +397,7 @@ module sqb_enc_tq
     if (hold_group == 1'(LUMA)) begin
       hold_dc = luma_dc_value[luma_dc_index(hold_tag.block[3:0])];
     end else begin
-      hold_dc = chroma_dc_value[3'(hold_tag.block - BLOCK_W'(FIRST_CHROMA_BLOCK))];
+      hold_dc = chroma_dc_value[3'(hold_tag.block-BLOCK_W'(FIRST_CHROMA_BLOCK))];
     end
   end
 
@@ -402,7 +423,7 @@ module sqb_enc_tq
 
   assign inv_in_mode = live ? live_mode : hold_mode;
   assign inv_in_coef = live ? live_coef : hold_coef;
-  assign inv_in_tag = live ? quant_tag : hold_tag;
+  assign inv_in_tag  = live ? quant_tag : hold_tag;
 
   sqb_enc_tq_inv u_inv (
       .clk      (clk),
@@ -422,7 +443,7 @@ module sqb_enc_tq
       logic signed [INV_W-1:0] residual;
       logic signed [INV_W-1:0] sample;
       residual = ($signed(inv_data[position]) + $signed(INV_W'(REC_ROUND))) >>> REC_SHIFT;
-      sample = residual + INV_W'(inv_tag.pred[position]);
+      sample   = residual + INV_W'(inv_tag.pred[position]);
       if (sample < 0) rec_next[position] = '0;
       else if (sample > SAMPLE_MAX) rec_next[position] = SAMPLE_W'(SAMPLE_MAX);
       else rec_next[position] = SAMPLE_W'(sample);
@@ -439,8 +460,8 @@ module sqb_enc_tq
 
   always_ff @(posedge clk) begin
     tq.rec_block <= inv_tag.block;
-    tq.rec_data <= rec_next;
-    tq.rec_last <= inv_tag.last;
+    tq.rec_data  <= rec_next;
+    tq.rec_last  <= inv_tag.last;
   end
 
   // Multiply the DC block by its level scale and set up its rounding and shifts
@@ -479,8 +500,8 @@ module sqb_enc_tq
     scale_shift_right <= shift_right_next;
     scale_addend <= addend_next;
     for (int position = 0; position < 16; position++) begin
-      scale_product[position] <= SCALE_W'($signed(inv_data[position]) *
-          $signed({1'b0, NORM[inv_tag.qp_rem][0], 4'b0000}));
+      scale_product[position] <=
+          SCALE_W'($signed(inv_data[position]) * $signed({1'b0, NORM[inv_tag.qp_rem][0], 4'b0000}));
     end
   end
 

@@ -104,6 +104,10 @@ module sqb_enc_decide_intra
   logic i4_rec_seen;
   logic i4_lvl_seen;
   logic tq_i4_valid;
+  logic [15:0][SAMPLE_W-1:0] source_block;
+  logic diff_valid;
+  logic [TAG_W-1:0] diff_tag;
+  logic signed [15:0][8:0] diff_block;
   logic cost_valid;
   logic [3:0] cost_mode;
   logic [COST_W-1:0] cost_value;
@@ -170,15 +174,8 @@ module sqb_enc_decide_intra
   assign tq_pred = i4_preds[i4_best_mode];
 
   always_comb begin
-    logic [1:0] x;
-    logic [1:0] y;
-    x = block_x(i4_block);
-    y = block_y(i4_block);
-    for (int row = 0; row < 4; row++) begin
-      for (int column = 0; column < 4; column++) begin
-        tq_residual[4*row+column] = 9'({1'b0, source_luma[4*y+2'(row)][4*x+2'(column)]}) -
-            9'({1'b0, i4_preds[i4_best_mode][4*row+column]});
-      end
+    for (int index = 0; index < 16; index++) begin
+      tq_residual[index] = 9'({1'b0, source_block[index]}) - 9'({1'b0, tq_pred[index]});
     end
   end
 
@@ -241,24 +238,33 @@ module sqb_enc_decide_intra
       .out_tag   (blocks2_tag)
   );
 
-  always_comb begin
+  // Source of the current 4x4 block, gathered once the block starts
+  always_ff @(posedge clk) begin
     logic [1:0] x;
     logic [1:0] y;
     x = block_x(i4_block);
     y = block_y(i4_block);
-    satd2_in_valid = blocks2_valid;
-    satd2_in = blocks2;
-    satd2_in_tag = blocks2_tag;
-    if (intra_state == INTRA_I4_REQUEST && pred_valid) begin
-      satd2_in_valid = 1'b1;
-      satd2_in_tag   = TAG_W'(TAG_I4) + TAG_W'(i4_rx_mode);
-      for (int row = 0; row < 4; row++) begin
-        for (int column = 0; column < 4; column++) begin
-          satd2_in[4*row+column] = 9'({1'b0, source_luma[4*y+2'(row)][4*x+2'(column)]}) -
-              9'({1'b0, pred_data[(4*row+column)*SAMPLE_W+:SAMPLE_W]});
-        end
+    for (int row = 0; row < 4; row++) begin
+      for (int column = 0; column < 4; column++) begin
+        source_block[4*row+column] <= source_luma[4*y+2'(row)][4*x+2'(column)];
       end
     end
+  end
+
+  // Difference of each I4x4 prediction, registered ahead of the SATD unit
+  always_ff @(posedge clk) begin
+    diff_valid <= (intra_state == INTRA_I4_REQUEST) && pred_valid && rst_n && !flush;
+    diff_tag   <= TAG_W'(TAG_I4) + TAG_W'(i4_rx_mode);
+    for (int index = 0; index < 16; index++) begin
+      diff_block[index] <= 9'({1'b0, source_block[index]}) -
+          9'({1'b0, pred_data[index*SAMPLE_W+:SAMPLE_W]});
+    end
+  end
+
+  always_comb begin
+    satd2_in_valid = blocks2_valid || diff_valid;
+    satd2_in = diff_valid ? diff_block : blocks2;
+    satd2_in_tag = diff_valid ? diff_tag : blocks2_tag;
   end
 
   sqb_enc_satd #(

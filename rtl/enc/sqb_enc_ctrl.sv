@@ -163,7 +163,8 @@ module sqb_enc_ctrl
       if (coef.taken && coef.taken_last) begin
         coder_last <= 1'b1;
       end
-      if (out.flushed) begin
+      // The stream writer clears its flag at the frame start, so ignore it in that cycle
+      if (out.flushed && !frame.start) begin
         stream_flushed <= 1'b1;
       end
     end

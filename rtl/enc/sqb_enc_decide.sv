@@ -145,7 +145,9 @@ module sqb_enc_decide
   logic [3:0][3:0] chroma_blocks;
   logic [3:0][SATD_SUM_W-1:0] chroma_satd;
   logic [1:0] chroma_mode;
-  logic [1:0] chroma_best;
+  logic [1:0][1:0] pair_mode;
+  logic [1:0] pair_avail;
+  logic [1:0][SATD_SUM_W-1:0] pair_satd;
 
   // Choice
   winner_e winner;
@@ -807,21 +809,21 @@ module sqb_enc_decide
     end
   end
 
-  always_comb begin
-    logic [SATD_SUM_W-1:0] best;
-    chroma_best = CHROMA_DC;
-    best = chroma_satd[CHROMA_DC];
-    for (int mode = 3; mode >= 0; mode--) begin
-      if (chroma_avail[mode] && chroma_satd[mode] <= best) begin
-        chroma_best = 2'(mode);
-        best = chroma_satd[mode];
-      end
+  // Chroma mode of least SATD over the available modes, ties to the lower mode: pairs first
+  always_ff @(posedge clk) begin
+    for (int pair = 0; pair < 2; pair++) begin
+      logic second;
+      second = chroma_avail[2*pair+1] &&
+          (!chroma_avail[2*pair] || chroma_satd[2*pair+1] < chroma_satd[2*pair]);
+      pair_mode[pair]  <= second ? 2'(2 * pair + 1) : 2'(2 * pair);
+      pair_avail[pair] <= chroma_avail[2*pair] || chroma_avail[2*pair+1];
+      pair_satd[pair]  <= second ? chroma_satd[2*pair+1] : chroma_satd[2*pair];
     end
   end
 
-  // Register the chosen chroma mode, so that the final pass's request starts at a flop
   always_ff @(posedge clk) begin
-    chroma_mode <= chroma_best;
+    chroma_mode <= (pair_avail[1] && (!pair_avail[0] || pair_satd[1] < pair_satd[0])) ?
+        pair_mode[1] : pair_mode[0];
   end
 
   // Final pass: the winner's predictions, then its blocks through the transform

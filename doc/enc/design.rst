@@ -61,10 +61,12 @@ read data from the read mux. A write to a read-only register or an unmapped
 address completes with SLVERR.
 
 The push checks are evaluated continuously on the staged frame registers and
-registered. The REC and REF plane spans for the overlap check need a 32 by
-12-bit product, which is formed as two half products (stride halves times MB rows) over a pipeline of five
-stages. Every write of a frame register starts a settle count of six cycles,
-and a ``PUSH`` write is held in its commit cycle until the count has run out,
+registered. The REC and REF plane spans for the overlap check need the
+product of a stride and the MB rows. The chroma span is half the luma span, so
+only the REC and REF strides are multiplied, each as four products of a 16-bit
+stride half and four bits of the MB rows, summed and shifted over a pipeline
+of six stages. Every write of a frame register starts a settle count of seven
+cycles, and a ``PUSH`` write is held in its commit cycle until the count has run out,
 so that a push is always checked against the registers written before it.
 The push status and the interrupt are therefore set before the write
 response returns.
@@ -200,7 +202,7 @@ Mode decision
 
 ``sqb_enc_decide`` takes an MB, loads its source (24 reads), its side record
 and its neighbours, computes its QP, lambda, the median predictor and the
-P_Skip vector (``sqb_enc_mvpred``), and lists its inter candidates. It then
+P_Skip vector (``sqb_enc_mvpred``), and lists its inter candidates. The vector predictor takes three cycles. It then
 runs two evaluations side by side:
 
 * the inter candidates through motion compensation, each prediction row

@@ -46,14 +46,6 @@ module sqb_enc_decide
   } state_e;
 
 
-  typedef enum logic [2:0] {
-    FINAL_IDLE,
-    FINAL_PREDICT,
-    FINAL_LUMA,
-    FINAL_CHROMA,
-    FINAL_WAIT,
-    FINAL_DONE
-  } final_state_e;
 
   // Winner kinds in tie order
   typedef enum logic [2:0] {
@@ -65,7 +57,6 @@ module sqb_enc_decide
   } winner_e;
 
   state_e state;
-  final_state_e final_state;
 
   // Macroblock and frame settings
   mb_pos_t pos;
@@ -157,17 +148,6 @@ module sqb_enc_decide
   logic [COST_W-1:0] i16_cost;
 
   // Final pass
-  logic [ROWS-1:0][MB_SIZE-1:0][SAMPLE_W-1:0] pred_luma;
-  logic [CHROMA_ROWS-1:0][MB_SIZE-1:0][SAMPLE_W-1:0] pred_chroma;
-  logic luma_pred_done;
-  logic chroma_pred_done;
-  logic chroma_requested;
-  logic luma_requested;
-  logic [4:0] send_block;
-  logic luma_sent;
-  logic chroma_sent;
-  logic rec_luma_last;
-  logic rec_chroma_last;
   logic [ROWS-1:0][MB_SIZE-1:0][SAMPLE_W-1:0] rec_luma;
   logic [CHROMA_ROWS-1:0][MB_SIZE-1:0][SAMPLE_W-1:0] rec_chroma;
   logic [15:0][COUNT_W-1:0] luma_counts;
@@ -176,7 +156,6 @@ module sqb_enc_decide
   logic [COUNT_W-1:0] chroma_dc_count;
 
   // Bound and header
-  logic bound_clear;
   logic [15:0] bound_i4;
   logic [15:0] bound_final;
   logic [3:0] bound_wait;
@@ -198,11 +177,17 @@ module sqb_enc_decide
   logic [3:0] eval_req_mode;
   logic [3:0] eval_req_block;
   logic tq_final_valid;
-  logic unused_fields;
   tq_kind_e tq_final_kind;
+  logic [4:0] tq_final_block;
+  logic tq_final_last;
+  logic [15:0][8:0] tq_final_residual;
+  logic [15:0][SAMPLE_W-1:0] tq_final_pred;
+  logic final_done;
+  logic final_mc_valid;
+  logic final_mc_chroma;
+  logic unused_fields;
 
   logic [CAND_SLOTS-1:0] cand_done;
-  logic final_mc;
   logic chroma_requesting;
   logic final_intra_luma;
   logic final_intra_chroma;
@@ -495,7 +480,7 @@ module sqb_enc_decide
         end
 
         STATE_FINAL: begin
-          if (final_state == FINAL_DONE) begin
+          if (final_done) begin
             state <= STATE_BOUND;
             bound_wait <= '0;
           end
@@ -618,11 +603,10 @@ module sqb_enc_decide
   end
 
   // Motion compensation commands: candidates, then the winner's luma and chroma
-  assign final_mc = (final_state == FINAL_PREDICT) && (winner <= WIN_EXTERNAL);
   assign mc.cmd_valid = (inter_issuing && issue_cand < 2'(CANDIDATES) && cand_eval[issue_cand]) ||
-      (final_mc && (!luma_requested || !chroma_requested));
-  assign mc.cmd_chroma = final_mc && luma_requested;
-  assign mc.cmd_mv = final_mc ? best_mv : cand_mv[issue_cand];
+      final_mc_valid;
+  assign mc.cmd_chroma = final_mc_valid && final_mc_chroma;
+  assign mc.cmd_mv = final_mc_valid ? best_mv : cand_mv[issue_cand];
   assign mc.cmd_mx = pos.mx;
   assign mc.cmd_my = pos.my;
 
@@ -676,10 +660,6 @@ module sqb_enc_decide
   // Intra evaluation: I16x16 modes, then the I4x4 loop, on the second SATD unit
 
   assign chroma_requesting = (state == STATE_CHROMA) && !chroma_issue_done;
-  assign final_intra_luma = (final_state == FINAL_PREDICT) && (winner == WIN_I16) &&
-      !luma_requested;
-  assign final_intra_chroma = (final_state == FINAL_PREDICT) && (winner >= WIN_I16) &&
-      !chroma_requested && (luma_requested || winner == WIN_I4);
 
   always_comb begin
     intra.req_valid = eval_req_valid;
@@ -827,147 +807,61 @@ module sqb_enc_decide
   end
 
   // Final pass: the winner's predictions, then its blocks through the transform
-  always_ff @(posedge clk) begin
-    if (!rst_n || frame.start) begin
-      final_state <= FINAL_IDLE;
-      luma_requested <= 1'b0;
-      chroma_requested <= 1'b0;
-      luma_pred_done <= 1'b0;
-      chroma_pred_done <= 1'b0;
-      send_block <= '0;
-      luma_sent <= 1'b0;
-      chroma_sent <= 1'b0;
-      rec_luma_last <= 1'b0;
-      rec_chroma_last <= 1'b0;
-    end else begin
-      case (final_state)
-        FINAL_IDLE: begin
-          if (state == STATE_FINAL) begin
-            final_state <= FINAL_PREDICT;
-            luma_requested <= (winner == WIN_I4);
-            chroma_requested <= 1'b0;
-            luma_pred_done <= (winner == WIN_I4);
-            chroma_pred_done <= 1'b0;
-            luma_sent <= (winner == WIN_I4);
-            chroma_sent <= 1'b0;
-            rec_luma_last <= (winner == WIN_I4);
-            rec_chroma_last <= 1'b0;
-            send_block <= (winner == WIN_I4) ? 5'd16 : 5'd0;
-          end
-        end
-        FINAL_PREDICT: begin
-          if ((final_mc && mc.cmd_valid && mc.cmd_ready) ||
-              ((final_intra_luma || final_intra_chroma) && intra.req_ready)) begin
-            if (!luma_requested) begin
-              luma_requested <= 1'b1;
-            end else begin
-              chroma_requested <= 1'b1;
-              final_state <= FINAL_LUMA;
-            end
-          end
-        end
-        FINAL_LUMA: begin
-          if (luma_sent) begin
-            final_state <= FINAL_CHROMA;
-          end
-        end
-        FINAL_CHROMA: begin
-          if (chroma_sent) begin
-            final_state <= FINAL_WAIT;
-          end
-        end
-        FINAL_WAIT: begin
-          if (rec_luma_last && rec_chroma_last) begin
-            final_state <= FINAL_DONE;
-          end
-        end
-        FINAL_DONE: begin
-          if (state == STATE_DONE) begin
-            final_state <= FINAL_IDLE;
-          end
-        end
-        default: final_state <= FINAL_IDLE;
-      endcase
+  sqb_enc_decide_final u_final (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (frame.start),
+      .active          (state == STATE_FINAL),
+      .finish          (state == STATE_DONE),
+      .clear           (state == STATE_SETUP),
+      .done            (final_done),
+      .inter_win       (winner <= WIN_EXTERNAL),
+      .i16_win         (winner == WIN_I16),
+      .i4_win          (winner == WIN_I4),
+      .source_luma     (source_luma),
+      .source_chroma   (source_chroma),
+      .mc_valid        (final_mc_valid),
+      .mc_chroma       (final_mc_chroma),
+      .mc_ready        (mc.cmd_ready),
+      .mc_pred_valid   (mc.pred_valid),
+      .mc_pred_row     (mc.pred_row),
+      .mc_pred_data    (mc.pred_data),
+      .mc_pred_last    (mc.pred_last),
+      .intra_luma      (final_intra_luma),
+      .intra_chroma    (final_intra_chroma),
+      .intra_ready     (intra.req_ready),
+      .intra_pred_valid(intra.pred_valid),
+      .intra_pred_row  (intra.pred_row),
+      .intra_pred_data (intra.pred_data),
+      .intra_pred_last (intra.pred_last),
+      .tq_valid        (tq_final_valid),
+      .tq_ready        (tq.in_ready),
+      .tq_kind         (tq_final_kind),
+      .tq_block        (tq_final_block),
+      .tq_last         (tq_final_last),
+      .tq_residual     (tq_final_residual),
+      .tq_pred         (tq_final_pred),
+      .lvl_valid       (tq.lvl_valid),
+      .lvl_row         (tq.lvl_row),
+      .lvl_data        (tq.lvl_data),
+      .lvl_count       (tq.lvl_count),
+      .rec_valid       (tq.rec_valid),
+      .rec_block       (tq.rec_block),
+      .rec_data        (tq.rec_data),
+      .rec_last        (tq.rec_last),
+      .rec_luma        (rec_luma),
+      .rec_chroma      (rec_chroma),
+      .luma_counts     (luma_counts),
+      .chroma_counts   (chroma_counts),
+      .luma_dc_count   (luma_dc_count),
+      .chroma_dc_count (chroma_dc_count),
+      .bound_final     (bound_final)
+  );
 
-      // Predictions land in the buffers
-      if (state == STATE_FINAL && (mc.pred_valid || intra.pred_valid)) begin
-        if (mc.pred_valid) begin
-          if (!luma_pred_done) begin
-            if (mc.pred_last) begin
-              luma_pred_done <= 1'b1;
-            end
-          end else if (mc.pred_last) begin
-            chroma_pred_done <= 1'b1;
-          end
-        end else begin
-          if (!luma_pred_done) begin
-            if (intra.pred_last) begin
-              luma_pred_done <= 1'b1;
-            end
-          end else if (intra.pred_last) begin
-            chroma_pred_done <= 1'b1;
-          end
-        end
-      end
-
-      // Blocks to the transform
-      if (tq_final_valid && tq.in_ready) begin
-        send_block <= send_block + 5'd1;
-        if (send_block == 5'd15) begin
-          luma_sent <= 1'b1;
-        end
-        if (send_block == 5'd23) begin
-          chroma_sent <= 1'b1;
-        end
-      end
-      if (state == STATE_FINAL && tq.rec_valid && tq.rec_last) begin
-        if (tq.rec_block == 5'd15) begin
-          rec_luma_last <= 1'b1;
-        end else begin
-          rec_chroma_last <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state == STATE_FINAL) begin
-      if (mc.pred_valid) begin
-        if (!luma_pred_done) begin
-          pred_luma[mc.pred_row] <= mc.pred_data;
-        end else begin
-          pred_chroma[mc.pred_row[2:0]] <= mc.pred_data;
-        end
-      end else if (intra.pred_valid) begin
-        if (!luma_pred_done) begin
-          pred_luma[intra.pred_row] <= intra.pred_data;
-        end else begin
-          pred_chroma[intra.pred_row[2:0]] <= intra.pred_data;
-        end
-      end
-    end
-  end
-
-  // Transform inputs: one I4x4 block, or the final pass's luma then chroma blocks
-  assign tq_final_valid = (final_state == FINAL_LUMA && luma_pred_done && !luma_sent) ||
-      (final_state == FINAL_CHROMA && chroma_pred_done && !chroma_sent);
-  assign tq_final_kind = (winner <= WIN_EXTERNAL) ?
-      ((send_block < 5'd16) ? TQ_INTER_LUMA : TQ_INTER_CHROMA) :
-      ((send_block < 5'd16) ? TQ_I16_LUMA : TQ_INTRA_CHROMA);
-
+  // Transform inputs: one I4x4 block, or the final pass's blocks
   always_comb begin
-    logic [1:0] x;
-    logic [1:0] y;
-    logic [1:0] chroma_block;
-    logic component;
-    x = '0;
-    y = '0;
-    chroma_block = '0;
-    component = 1'b0;
     tq.in_valid = tq_i4_valid || tq_final_valid;
     tq.in_qp = qp;
-    tq.in_residual = '0;
-    tq.in_pred = '0;
     if (tq_i4_valid) begin
       tq.in_kind = TQ_I4;
       tq.in_block = {1'b0, tq_i4_block};
@@ -975,87 +869,13 @@ module sqb_enc_decide
       tq.in_pred = tq_i4_pred;
       tq.in_residual = tq_i4_residual;
     end else begin
-      tq.in_kind  = tq_final_kind;
-      tq.in_block = send_block;
-      tq.in_last  = (send_block == 5'd15) || (send_block == 5'd23);
-      if (send_block < 5'd16) begin
-        x = block_x(send_block[3:0]);
-        y = block_y(send_block[3:0]);
-        for (int row = 0; row < 4; row++) begin
-          for (int column = 0; column < 4; column++) begin
-            tq.in_pred[4*row+column] = pred_luma[4*y+2'(row)][4*x+2'(column)];
-            tq.in_residual[4*row+column] =
-                9'({1'b0, source_luma[4*y+2'(row)][4*x+2'(column)]}) -
-                9'({1'b0, pred_luma[4*y+2'(row)][4*x+2'(column)]});
-          end
-        end
-      end else begin
-        chroma_block = send_block[1:0];
-        component = send_block[2];
-        x = {1'b0, chroma_block[0]};
-        y = {1'b0, chroma_block[1]};
-        for (int row = 0; row < 4; row++) begin
-          for (int column = 0; column < 4; column++) begin
-            tq.in_pred[4*row+column] = pred_chroma[4*y[0]+2'(row)][2*(4*x[0]+2'(column))+component];
-            tq.in_residual[4*row+column] =
-                9'({1'b0, source_chroma[4*y[0]+2'(row)][2*(4*x[0]+2'(column))+component]}) -
-                9'({1'b0, pred_chroma[4*y[0]+2'(row)][2*(4*x[0]+2'(column))+component]});
-          end
-        end
-      end
+      tq.in_kind = tq_final_kind;
+      tq.in_block = tq_final_block;
+      tq.in_last = tq_final_last;
+      tq.in_pred = tq_final_pred;
+      tq.in_residual = tq_final_residual;
     end
   end
-
-  // Reconstructed blocks
-  always_ff @(posedge clk) begin
-    if (tq.rec_valid) begin
-      if (tq.rec_block < 5'd16) begin
-        for (int row = 0; row < 4; row++) begin
-          for (int column = 0; column < 4; column++) begin
-            rec_luma[4*block_y(tq.rec_block[3:0])+2'(row)][4*block_x(tq.rec_block[3:0])+2'(column)]
-                <= tq.rec_data[4*row+column];
-          end
-        end
-      end else begin
-        for (int row = 0; row < 4; row++) begin
-          for (int column = 0; column < 4; column++) begin
-            rec_chroma[4*tq.rec_block[1]+2'(row)][2*(4*tq.rec_block[0]+2'(column))+tq.rec_block[2]]
-                <= tq.rec_data[4*row+column];
-          end
-        end
-      end
-    end
-  end
-
-  // Levels to the coefficient buffer, counts and the bit bounds
-  always_ff @(posedge clk) begin
-    if (tq.lvl_valid) begin
-      if (tq.lvl_row >= 5'(COEF_ROW_LUMA) && tq.lvl_row < 5'(COEF_ROW_LUMA_DC)) begin
-        luma_counts[4'(tq.lvl_row-5'(COEF_ROW_LUMA))] <= tq.lvl_count;
-      end else if (tq.lvl_row == 5'(COEF_ROW_LUMA_DC)) begin
-        luma_dc_count <= tq.lvl_count;
-      end else if (tq.lvl_row < 5'(COEF_ROW_CHROMA_DC)) begin
-        chroma_counts[3'(tq.lvl_row-5'(COEF_ROW_CB))] <= tq.lvl_count;
-      end else begin
-        chroma_dc_count <= tq.lvl_count;
-      end
-    end
-    if (state == STATE_SETUP) begin
-      luma_dc_count <= '0;
-    end
-  end
-
-  assign bound_clear = (state == STATE_SETUP);
-
-  sqb_enc_bitbound u_bound_final (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (bound_clear),
-      .in_valid    (tq.lvl_valid && state == STATE_FINAL),
-      .in_levels   (tq.lvl_data),
-      .in_chroma_dc(tq.lvl_row == 5'(COEF_ROW_CHROMA_DC)),
-      .total       (bound_final)
-  );
 
   // Kind, coded block pattern and the I_PCM fallback
 

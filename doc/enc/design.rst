@@ -39,8 +39,9 @@ interfaces of ``rtl/enc`` and share the types of ``sqb_enc_pkg``.
      - ``sqb_enc_intra``, ``sqb_enc_intra_i4``
      - line store 128 x 307 (one-port macros)
    * - Mode decision
-     - ``sqb_enc_decide``, ``sqb_enc_decide_intra``, ``sqb_enc_mvpred``,
-       ``sqb_enc_satd``, ``sqb_enc_band``, ``sqb_enc_bitbound``
+     - ``sqb_enc_decide``, ``sqb_enc_decide_intra``, ``sqb_enc_decide_final``,
+       ``sqb_enc_mvpred``, ``sqb_enc_satd``, ``sqb_enc_band``,
+       ``sqb_enc_bitbound``
      - flops
    * - Transform and reconstruction
      - see below
@@ -216,7 +217,7 @@ their SATDs four cycles later, chooses, sends the block through the
 transform unit and writes its reconstruction back to intra prediction, about
 30 cycles a block. The choice then takes the lowest cost in the tie order.
 An intra winner first chooses its chroma mode on the first SATD unit. The
-final pass requests the winner's predictions again, sends its luma and chroma
+final pass (``sqb_enc_decide_final``) requests the winner's predictions again, sends its luma and chroma
 blocks through the transform unit one a cycle and collects the levels (to the
 coefficient buffer), the counts and the reconstruction. ``sqb_enc_bitbound``
 sums the bit bound of the rows as they pass, and the MB becomes I_PCM when the

@@ -29,6 +29,9 @@ PROOFS = [
 HDR_PROOFS = [
     ("sqb_hdr_ctrl.sby", "order", "proved"),
     ("sqb_hdr_ctrl.sby", "cover", "covered"),
+    ("sqb_hdr_order.sby", "reads", "proved"),
+    ("sqb_hdr_order.sby", "writes", "proved"),
+    ("sqb_hdr_order.sby", "cover", "covered"),
     ("sqb_hdr_dma_wr.sby", "bursts", "proved"),
     ("sqb_hdr_dma_wr.sby", "frame", "proved"),
     ("sqb_hdr_dma_wr.sby", "cover", "covered"),

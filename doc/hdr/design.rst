@@ -713,11 +713,11 @@ it, and ``last`` marks beat 16.
 Formal proofs
 -------------
 
-``make formal`` (``BLOCK=hdr``) proves four properties of the architecture
-in SymbiYosys on the ``MAX_WIDTH`` 16 build, with the harnesses of ``dv/tests/hdr/formal``. The
-write DMA's buffer RAM returns free data there, since no property depends on
-pixel values. Each property is also a concurrent assertion in the unit's
-bound checker, so it runs in every simulation.
+``make formal`` (``BLOCK=hdr``) proves five properties of the architecture
+in SymbiYosys on the ``MAX_WIDTH`` 16 build, with the harnesses of
+``dv/tests/hdr/formal``. The DMA buffer RAMs return free data there, since no
+property depends on pixel values. Each property is also a concurrent
+assertion in a bound checker, so it runs in every simulation.
 
 .. list-table::
    :header-rows: 1
@@ -736,6 +736,14 @@ bound checker, so it runs in every simulation.
      - both proved, no depth bound
      - ``a_start_responses``, ``a_read_start_write_start``,
        ``a_done_responses``
+   * - No read request of frame n + 1 before the response of frame n's
+       last write burst (rows and record), and no write request outside its
+       frame, at the memory port
+     - Frame control with the read and the write DMA (``sqb_hdr_order``),
+       with free queue frames, host controls, output pixels, record beats and
+       memory handshakes
+     - proved, no depth bound
+     - ``a_read_after_writes``, ``a_writes_in_frame``, ``a_take_quiet``
    * - Every write burst carries awlen + 1 beats, wlast on the last, in
        address order
      - Write DMA alone, free frames, pixels and memory handshakes, one burst
@@ -761,6 +769,17 @@ rules, and keeps its slots inside the frame (``sqb_hdr_ctrl_rules``, proved
 by induction). The statistics unit never reads a stale count for a bin that
 is being written (``sqb_hdr_stats_read``, proved by induction).
 
-The frame ordering proof ends at the read start (``rd.start``). The read DMA
-begins a frame's row walks only at that pulse, so its first AR of the frame
-comes later, but the read DMA itself is not part of the proof.
+The port ordering proof marks frame n + 1 from its take from the queue
+(``queue.valid`` and ``queue.ready``) to its end pulse (``ctl.done``,
+``ctl.error`` or ``ctl.abort_done``). Every write burst whose address was
+accepted before the take belongs to an earlier frame, because write requests
+only come inside their frame, and responses return in order, so the first
+responses after the take close those bursts. The proof shows that
+``m_axi_arvalid`` is never high while one of them is open and that no
+request is pending at the take. The read part closes by induction, with the
+write DMA's pending count tied to the bursts open on the port, and the write
+part by PDR. The pixel pipeline is left out, so output pixels can reach the
+write DMA at any time there, and a frame can complete with rows still
+unread. That reads, too, stay inside their frame (``a_reads_in_frame``) is
+therefore checked in simulation only. ``sqb_hdr_top_chk`` holds the four
+assertions and is bound to the block top in every top-level test.

@@ -78,10 +78,11 @@ hang.
        row cannot keep the read latency covered. The throughput targets
        apply to 640 and 1,920 pixel rows, where the block gives 0.990 and
        0.997 pixels a cycle.
-   * - The HDR frame ordering proof ends at frame control's read start. The
-       read DMA is not part of it.
-     - The read DMA begins a frame's row walks only at that pulse, which the
-       unit test and the checkers cover in simulation.
+   * - In the HDR block, that read requests stay inside their frame is
+       checked in simulation only (``a_reads_in_frame``).
+     - The port ordering proof leaves the pixel pipeline out, so a frame can
+       complete there with rows still unread. Read ordering against the
+       previous frame's writes is proved without a bound (``make formal``).
    * - No HDR test wraps ``DONE_STATUS.COUNT`` past 65,535.
      - A wrap needs 65,536 frames. It is written in the specification only.
    * - The eqy proofs of HDR mutants h20 and h25 take 8 to 12 minutes each

@@ -9,6 +9,7 @@ reads: depth 3
 writes: mode prove
 cover: mode cover
 cover: depth 24
+cover: vcd off
 
 [engines]
 reads: smtbmc bitwuzla

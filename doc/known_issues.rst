@@ -69,7 +69,7 @@ hang.
      - These are release steps, and the HDR block is not released. Its
        default build is synthesized and timed (``make synth BLOCK=hdr``).
    * - In the HDR block, before layout, flops on paths from input ports miss
-       hold by up to 15.7 ps in ``make synth BLOCK=hdr`` (-2,574 ps in total).
+       hold by up to 26.1 ps in ``make synth BLOCK=hdr`` (-2,596 ps in total).
      - Synthesis does not repair hold, and the block has not been laid out.
    * - HDR frames narrower than 128 pixels are read below one pixel a cycle
        (about 0.95 at 64 pixels and 0.53 at 32, in the DMA unit test

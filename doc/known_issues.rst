@@ -69,7 +69,7 @@ hang.
      - These are release steps, and the HDR block is not released. Its
        default build is synthesized and timed (``make synth BLOCK=hdr``).
    * - In the HDR block, before layout, flops on paths from input ports miss
-       hold by up to 15.7 ps in ``make synth BLOCK=hdr`` (-2,574 ps in total).
+       hold by up to 26.1 ps in ``make synth BLOCK=hdr`` (-2,596 ps in total).
      - Synthesis does not repair hold, and the block has not been laid out.
    * - HDR frames narrower than 128 pixels are read below one pixel a cycle
        (about 0.95 at 64 pixels and 0.53 at 32, in the DMA unit test
@@ -78,15 +78,13 @@ hang.
        row cannot keep the read latency covered. The throughput targets
        apply to 640 and 1,920 pixel rows, where the block gives 0.990 and
        0.997 pixels a cycle.
-   * - The HDR frame ordering proof ends at frame control's read start. The
-       read DMA is not part of it.
-     - The read DMA begins a frame's row walks only at that pulse, which the
-       unit test and the checkers cover in simulation.
-   * - No HDR test wraps ``DONE_STATUS.COUNT`` past 65,535 or makes errors on
-       two streams in the same cycle.
-     - A wrap needs 65,536 frames, and two errors in one cycle need a memory
-       model that answers on both sides at once. Both are written in the
-       specification only.
+   * - In the HDR block, that read requests stay inside their frame is
+       checked in simulation only (``a_reads_in_frame``).
+     - The port ordering proof leaves the pixel pipeline out, so a frame can
+       complete there with rows still unread. Read ordering against the
+       previous frame's writes is proved without a bound (``make formal``).
+   * - No HDR test wraps ``DONE_STATUS.COUNT`` past 65,535.
+     - A wrap needs 65,536 frames. It is written in the specification only.
    * - The eqy proofs of HDR mutants h20 and h25 take 8 to 12 minutes each
        in ``make mutants``.
      - The flow pairs the denoise unit's registers by name and proves each of

@@ -1,11 +1,17 @@
 # Encoder frames against the model and the reference decoder
 
+import os
+
 import cocotb
 import numpy as np
+from sqbtb.regs import Resp
 
 from encmodel import FLAG_CANDIDATE, FLAG_FORCE_INTRA, I_FRAME, IDR, P_FRAME
-from enctb import code_and_check, code_on, open_bench
+from enctb import code_and_check, code_on, new_jobs, open_bench, run_jobs, verify
+from enctb.frames import OutsidePlanes
 from enctb.scenes import colour_bars, moved, noise, predicted, regs, side_for, texture
+
+LONG = os.environ.get("ENC_LONG", "0") not in ("", "0")
 
 
 def intra(width, height, qp=26, **fields):
@@ -294,3 +300,36 @@ async def test_random_sequences(dut):
             specs.append((regs(**fields), planes, side if fields["side_enable"] else None))
             planes = moved(planes, int(rng.integers(-3, 4)), int(rng.integers(-2, 3)), seed + index)
         await code_on(bench, allocator, specs, first_id=10 * seed)
+
+
+@cocotb.test(skip=not LONG)
+async def test_long_wide_frame(dut):
+    """The widest frame of the default build"""
+    first = texture(2048, 32, 120)
+    await code_and_check(dut, 120, [(intra(2048, 32), first, None), (inter(2048, 32), moved(first, 3, 1, 121), None)])
+
+
+async def reads_inside_planes(dut, width, height):
+    """P frames with vectors at the reach and a memory that answers DECERR outside the planes"""
+    first = texture(width, height, 130)
+    side = side_for(width, height)
+    side["flags"] = FLAG_CANDIDATE
+    corners = [(-128, -96), (127, 95), (-128, 95), (127, -96)]
+    side["mv_x"] = [corners[a % 4][0] for a in range(len(side))]
+    side["mv_y"] = [corners[a % 4][1] for a in range(len(side))]
+    bench, rng, allocator = await open_bench(dut, 130, watchdog=20_000_000)
+    jobs = new_jobs(bench, allocator, [(intra(width, height), first, None),
+                                       (inter(width, height, side_enable=True), moved(first, 2, 1, 131), side)])
+    bench.dram.errors.append(OutsidePlanes(jobs, Resp.DECERR))
+    await run_jobs(bench, jobs)
+    verify(bench, jobs)
+
+
+@cocotb.test()
+async def test_reads_inside_planes(dut):
+    await reads_inside_planes(dut, 64, 40)
+
+
+@cocotb.test(skip=not LONG)
+async def test_long_reads_inside_planes(dut):
+    await reads_inside_planes(dut, 640, 360)

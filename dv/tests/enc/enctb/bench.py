@@ -90,7 +90,7 @@ class EncBench(AxilPort):
                 continue
             if high(dut.m_axi_arvalid):
                 if not self._ar_waiting:
-                    self.ar_starts.append(self.cycle)
+                    self.ar_starts.append((self.cycle, int(dut.m_axi_araddr.value)))
                 accepted = high(dut.m_axi_arready)
                 if accepted:
                     self.ar_requests.append((self.cycle, int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value) + 1))
@@ -217,9 +217,17 @@ class EncBench(AxilPort):
 
     # Bring-up
 
-    async def start(self, interrupts=H.INT_ALL, watchdog=None, enable=True):
+    async def _progress(self, period):
+        while True:
+            await ClockCycles(self.dut.clk, period)
+            self.log.info("cycle %d: %d read and %d write bursts, %d reads outstanding", self.cycle,
+                          len(self.dram.reads), len(self.dram.writes), self.reads_outstanding())
+
+    async def start(self, interrupts=H.INT_ALL, watchdog=None, enable=True, progress=50_000):
         if watchdog is not None:
             self.watchdog(watchdog)
+        if progress:
+            cocotb.start_soon(self._progress(progress))
         await self.reset()
         identity = await self.read("ID")
         assert identity == H.ID_VALUE, f"ID reads 0x{identity:08x}"

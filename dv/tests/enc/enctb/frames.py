@@ -337,3 +337,27 @@ def check_decoded(bench, jobs):
             problems.append(f"{describe(job)}: decoded chroma differs at "
                             f"{first_difference(chroma, job.expected.rec_uv)}")
     return problems
+
+
+class OutsidePlanes:
+    """Error rule for the memory model: a burst with any beat outside the frames' used bytes fails"""
+
+    def __init__(self, jobs, resp):
+        self.reads = True
+        self.writes = True
+        self.resp = resp
+        self.remaining = -1
+        self.hits = 0
+        self.ranges = [r for job in jobs for r in allowed_reads(job)]
+        for job in jobs:
+            rows = 16 * mb_rows(job.height)
+            self.ranges += [(job.rec.luma, rows, job.rec.stride, job.width),
+                            (job.rec.chroma, rows // 2, job.rec.stride, job.width),
+                            (job.out_base, 1, job.out_size, job.out_size)]
+
+    def inside(self, address):
+        return any(base <= address < base + rows * stride and (address - base) % stride < width
+                   for base, rows, stride, width in self.ranges)
+
+    def covers(self, address, length):
+        return not all(self.inside(address + offset) for offset in range(0, length, BEAT))

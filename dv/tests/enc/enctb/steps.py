@@ -67,12 +67,15 @@ async def run_jobs(bench, jobs, timeout=4_000_000):
     bench.done_base = H.DONE_COUNT(await bench.read("DONE_STATUS"))
     collector = cocotb.start_soon(collect_records(bench, jobs, timeout))
     for job in jobs:
+        values = frame_registers(job)
         while True:
-            reason = await push(bench, job)
-            if reason == REASONS["OK"]:
+            reason, frame_id = await bench.push_values(values)
+            if reason != REASONS["FULL"]:
                 break
-            assert reason == REASONS["FULL"], f"{describe(job)} refused with reason {reason}"
             await ClockCycles(bench.dut.clk, 256)
+        assert reason == REASONS["OK"], f"{describe(job)} refused with reason {reason}"
+        assert frame_id == job.frame_id & 0xFFFF, f"PUSH_STATUS names frame {frame_id}, pushed {job.frame_id}"
+        bench.log.info("pushed %s", describe(job))
     await collector
 
 

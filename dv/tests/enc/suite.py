@@ -47,3 +47,37 @@ ENC_SUITE += [
     dict(top("frames", env=["ENC_LONG=1", "COCOTB_TEST_FILTER=test_long_"], tier="long", timeout=7200),
          name="enc_top_frames_long"),
 ]
+
+
+# Unit testbenches, each with the file lists and checkers of the units that it holds
+
+
+def unit_checkers(*units):
+    """Checker and bind files of the named units"""
+    from pathlib import Path
+
+    root = Path(__file__).resolve().parents[3]
+    folder = root / "dv" / "tests" / "enc" / "checkers"
+    return sorted(str(f.relative_to(root)) for f in folder.glob("sqb_enc_*.sv")
+                  if any(f.name.startswith(f"sqb_enc_{unit}_") for unit in units))
+
+
+def unit(name, top, units, **options):
+    entry = {
+        "name": f"enc_{name}",
+        "block": "enc",
+        "tests": f"dv/tests/enc/unit/{name}/test_{name}.py",
+        "top": top,
+        "filelists": ["rtl/enc/enc.f", *(f"rtl/enc/{unit}.f" for unit in units), "rtl/macro_models.f"],
+        "sources": [*unit_checkers(*units), f"dv/tests/enc/unit/{name}/{top}.sv"],
+        "random_init": top,
+    }
+    entry.update(options)
+    return entry
+
+
+ENC_SUITE += [
+    unit("mc", "sqb_enc_mc_tb", ("refwin", "mc")),
+    dict(unit("mc", "sqb_enc_mc_tb", ("refwin", "mc"), defines=["SQB_ENC_MAX_WIDTH=256"]), name="enc_mc_narrow"),
+    unit("intra", "sqb_enc_intra_tb", ("intra",)),
+]

@@ -1,0 +1,69 @@
+// Encoder read DMA checker
+
+module sqb_enc_dma_rd_chk
+  import sqb_enc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [AXI_AW-1:0] m_axi_araddr,
+    input logic [7:0] m_axi_arlen,
+    input logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input logic m_axi_rlast,
+    input logic m_axi_rvalid,
+    input logic m_axi_rready,
+
+    // Beat routing
+    input logic tag_valid,
+    input logic [2:0] rsp_valid,
+    input logic [2:0] req_valid,
+    input logic [2:0] req_ready
+);
+  localparam int unsigned OUTSTANDING_W = $clog2(MAX_OUTSTANDING + 2);
+
+  logic [OUTSTANDING_W-1:0] outstanding;
+  logic [12:0] burst_end;
+
+  // Count bursts accepted and not yet finished
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      outstanding <= outstanding + OUTSTANDING_W'(m_axi_arvalid && m_axi_arready) -
+          OUTSTANDING_W'(m_axi_rvalid && m_axi_rready && m_axi_rlast && outstanding != '0);
+    end
+  end
+
+  assign burst_end = 13'(m_axi_araddr[11:0]) + 13'({m_axi_arlen, 4'd0}) + 13'(BEAT_BYTES);
+
+  // Address channel held until taken, inside the burst and page limits
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr) &&
+      $stable(m_axi_arlen))
+  else $error("dma_rd: AR dropped or changed before it was taken");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arlen < 8'(MAX_BURST) && m_axi_araddr[3:0] == '0 &&
+      burst_end <= 13'(PAGE_BYTES))
+  else $error("dma_rd: burst too long, unaligned or across a 4 KiB page");
+
+  // At most sixteen bursts outstanding
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= OUTSTANDING_W'(MAX_OUTSTANDING))
+  else $error("dma_rd: more than %0d reads outstanding", MAX_OUTSTANDING);
+
+  // Data channel always ready out of reset, never in it
+  assert property (@(posedge clk) rst_n == m_axi_rready)
+  else $error("dma_rd: rready differs from reset");
+
+  // Beats go to one fetcher, and only with a tag
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rsp_valid))
+  else $error("dma_rd: a beat routed to two fetchers");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid != '0 |-> tag_valid && m_axi_rvalid && m_axi_rready)
+  else $error("dma_rd: a beat routed without a tag");
+
+  // One fetcher granted at a time
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(req_ready) && (req_ready & ~req_valid) == '0)
+  else $error("dma_rd: a request ready without its valid, or two at once");
+endmodule

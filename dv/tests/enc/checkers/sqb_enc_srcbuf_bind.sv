@@ -1,0 +1,21 @@
+// Encoder source buffer checker binding
+
+bind sqb_enc_srcbuf sqb_enc_srcbuf_chk u_srcbuf_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .frame_start (frame.start),
+    .frame_stop  (frame.stop),
+    .pos_addr    (fetch.pos.addr),
+    .take        (fetch.take),
+    .retire      (fetch.retire),
+    .present     (fetch.present),
+    .req_valid   (rd.req_valid),
+    .req_ready   (rd.req_ready),
+    .req_addr    (rd.req_addr),
+    .req_beats   (rd.req_beats),
+    .rsp_valid   (rd.rsp_valid),
+    .rsp_last    (rd.rsp_last),
+    .read_valid  (src.rd_valid),
+    .land_slot   (land_seq[0]),
+    .current_slot(current_slot)
+);

@@ -62,22 +62,25 @@ def unit_checkers(*units):
                   if any(f.name.startswith(f"sqb_enc_{unit}_") for unit in units))
 
 
-def unit(name, top, units, **options):
+def unit(name, top, units, checked=None, **options):
     entry = {
         "name": f"enc_{name}",
         "block": "enc",
         "tests": f"dv/tests/enc/unit/{name}/test_{name}.py",
         "top": top,
         "filelists": ["rtl/enc/enc.f", *(f"rtl/enc/{unit}.f" for unit in units), "rtl/macro_models.f"],
-        "sources": [*unit_checkers(*units), f"dv/tests/enc/unit/{name}/{top}.sv"],
+        "sources": [*unit_checkers(*(checked or units)), f"dv/tests/enc/unit/{name}/{top}.sv"],
         "random_init": top,
     }
     entry.update(options)
     return entry
 
 
+MC_CHECKED = ("fetch", "refwin", "mc")
+
 ENC_SUITE += [
-    unit("mc", "sqb_enc_mc_tb", ("refwin", "mc")),
-    dict(unit("mc", "sqb_enc_mc_tb", ("refwin", "mc"), defines=["SQB_ENC_MAX_WIDTH=256"]), name="enc_mc_narrow"),
+    unit("mc", "sqb_enc_mc_tb", ("refwin", "mc"), MC_CHECKED),
+    dict(unit("mc", "sqb_enc_mc_tb", ("refwin", "mc"), MC_CHECKED, defines=["SQB_ENC_MAX_WIDTH=256"]),
+         name="enc_mc_narrow"),
     unit("intra", "sqb_enc_intra_tb", ("intra",)),
 ]

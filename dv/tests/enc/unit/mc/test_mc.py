@@ -23,6 +23,7 @@ LUMA_BASE = 0x0010_0000
 CHROMA_BASE = 0x0080_0000
 POISON = 0xA5
 TIMEOUT_CYCLES = 20000
+MAX_OUTSTANDING = 16
 
 
 def pack_row(values):
@@ -122,11 +123,12 @@ class Bench:
         cocotb.start_soon(self.watch_predictions())
 
     async def accept_requests(self):
-        """Take read requests with random ready"""
+        """Take read requests with random ready, at most sixteen outstanding as the DMA allows"""
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
-            dut.rd_req_ready.value = int(self.rng.randrange(100) >= self.gap_percent)
+            room = len(self.requests) < MAX_OUTSTANDING
+            dut.rd_req_ready.value = int(room and self.rng.randrange(100) >= self.gap_percent)
             await ReadOnly()
             if dut.rd_req_valid.value == 1 and dut.rd_req_ready.value == 1:
                 beats = int(dut.rd_req_beats.value)

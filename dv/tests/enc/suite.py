@@ -83,38 +83,19 @@ ENC_SUITE += [
 ]
 
 
-# Unit testbenches, each with the file lists and checkers of the units that it holds
-
-
-def unit_checkers(*units):
-    """Checker and bind files of the named units"""
-    from pathlib import Path
-
-    root = Path(__file__).resolve().parents[3]
-    folder = root / "dv" / "tests" / "enc" / "checkers"
-    return sorted(str(f.relative_to(root)) for f in folder.glob("sqb_enc_*.sv")
-                  if any(f.name.startswith(f"sqb_enc_{unit}_") for unit in units))
-
-
-def unit(name, top, units, checked=None, **options):
-    entry = {
-        "name": f"enc_{name}",
-        "block": "enc",
-        "tests": f"dv/tests/enc/unit/{name}/test_{name}.py",
-        "top": top,
-        "filelists": ["rtl/enc/enc.f", *(f"rtl/enc/{unit}.f" for unit in units), "rtl/macro_models.f"],
-        "sources": [*unit_checkers(*(checked or units)), f"dv/tests/enc/unit/{name}/{top}.sv"],
-        "random_init": top,
-    }
-    entry.update(options)
-    return entry
-
-
-MC_CHECKED = ("fetch", "refwin", "mc")
+# Motion compensation with the reference window, and intra prediction, each with its units' checkers
+MC = {
+    "name": "enc_mc",
+    "block": "enc",
+    "tests": "dv/tests/enc/unit/mc/test_mc.py",
+    "top": "sqb_enc_mc_tb",
+    "filelists": ["rtl/enc/enc.f", "rtl/enc/refwin.f", "rtl/enc/mc.f", "rtl/macro_models.f"],
+    "sources": checkers("fetch", "refwin", "mc") + ["dv/tests/enc/unit/mc/sqb_enc_mc_tb.sv"],
+    "random_init": "sqb_enc_mc_tb",
+}
 
 ENC_SUITE += [
-    unit("mc", "sqb_enc_mc_tb", ("refwin", "mc"), MC_CHECKED),
-    dict(unit("mc", "sqb_enc_mc_tb", ("refwin", "mc"), MC_CHECKED, defines=["SQB_ENC_MAX_WIDTH=256"]),
-         name="enc_mc_narrow"),
-    unit("intra", "sqb_enc_intra_tb", ("intra",)),
+    MC,
+    dict(MC, name="enc_mc_narrow", defines=["SQB_ENC_MAX_WIDTH=256"]),
+    {**unit("intra", "sqb_enc_intra_tb"), "random_init": "sqb_enc_intra_tb"},
 ]

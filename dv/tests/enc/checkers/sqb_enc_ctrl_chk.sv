@@ -25,17 +25,17 @@ module sqb_enc_ctrl_chk
     input logic rd_idle,
     input logic wr_idle
 );
-  localparam int unsigned COUNT_W = MB_ADDR_W + 1;
+  localparam int unsigned TALLY_W = MB_ADDR_W + 1;
 
   logic in_flight;
   logic handover;
-  logic [COUNT_W-1:0] handovers;
-  logic [COUNT_W-1:0] decided;
-  logic [COUNT_W-1:0] committed;
-  logic [COUNT_W-1:0] coded;
+  logic [TALLY_W-1:0] handovers;
+  logic [TALLY_W-1:0] decided;
+  logic [TALLY_W-1:0] committed;
+  logic [TALLY_W-1:0] coded;
   logic frame_end;
 
-  assign handover = mb_valid && mb_ready;
+  assign handover  = mb_valid && mb_ready;
   assign frame_end = frame_done || frame_error || abort_done;
 
   // Track the frame in flight and its macroblocks
@@ -56,31 +56,42 @@ module sqb_enc_ctrl_chk
       committed <= '0;
       coded <= '0;
     end else begin
-      handovers <= handovers + COUNT_W'(handover);
-      decided <= decided + COUNT_W'(mb_done);
-      committed <= committed + COUNT_W'(coef_commit);
-      coded <= coded + COUNT_W'(coef_taken);
+      handovers <= handovers + TALLY_W'(handover);
+      decided <= decided + TALLY_W'(mb_done);
+      committed <= committed + TALLY_W'(coef_commit);
+      coded <= coded + TALLY_W'(coef_taken);
     end
   end
 
   // Frame ordering
-  assert property (@(posedge clk) disable iff (!rst_n) frame_start |-> !in_flight)
-  else $error("ctrl: frame start while a frame is in flight");
-  assert property (@(posedge clk) disable iff (!rst_n) frame_done |-> in_flight)
-  else $error("ctrl: frame done with no frame in flight");
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({frame_done, frame_error, frame_start}))
-  else $error("ctrl: frame start, done and error in one cycle");
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_start |-> !in_flight);
+
+  a_done_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_done |-> in_flight);
+
+  a_one_event :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {frame_done, frame_error, frame_start}
+  ));
 
   // Handover only with every fetcher holding the macroblock's data
-  assert property (@(posedge clk) disable iff (!rst_n) handover |-> &present)
-  else $error("ctrl: macroblock handed over before every fetcher was present");
-  assert property (@(posedge clk) disable iff (!rst_n) mb_valid |-> frame_running && !frame_stop)
-  else $error("ctrl: macroblock offered outside a running frame");
-  assert property (@(posedge clk) disable iff (!rst_n) take == {3{handover}} && retire == {3{mb_done}})
-  else $error("ctrl: fetchers told of a handover or retirement that did not happen");
+  a_handover_present :
+  assert property (@(posedge clk) disable iff (!rst_n) handover |-> &present);
+
+  a_offer_running :
+  assert property (@(posedge clk) disable iff (!rst_n) mb_valid |-> frame_running && !frame_stop);
+
+  a_fetch_events :
+  assert property (@(posedge clk) disable iff (!rst_n) take == {3{handover}} && retire == {3{mb_done}});
 
   // Done, error and abort only with every stage idle
-  assert property (@(posedge clk) disable iff (!rst_n)
-      frame_end && in_flight |-> handovers == decided && committed == coded && rd_idle && wr_idle)
-  else $error("ctrl: frame ended with a stage busy");
+  a_end_mbs :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_end && in_flight |-> handovers == decided);
+
+  a_end_coef :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_end && in_flight |-> committed == coded);
+
+  a_end_dma :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_end && in_flight |-> rd_idle && wr_idle);
 endmodule

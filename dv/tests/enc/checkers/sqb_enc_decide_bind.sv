@@ -6,7 +6,7 @@ bind sqb_enc_decide sqb_enc_decide_chk u_decide_chk (
     .frame_start  (frame.start),
     .mb_valid     (mb.valid),
     .mb_ready     (mb.ready),
-    .mb_pos       (mb.pos),
+    .mb_mx        (mb.pos.mx),
     .mb_done      (mb.done),
     .coef_wr_valid(coef.wr_valid),
     .coef_commit  (coef.commit),

@@ -10,7 +10,7 @@ module sqb_enc_decide_chk
 
     input logic mb_valid,
     input logic mb_ready,
-    input mb_pos_t mb_pos,
+    input logic [MB_COL_W-1:0] mb_mx,
     input logic mb_done,
     input logic coef_wr_valid,
     input logic coef_commit,
@@ -43,7 +43,7 @@ module sqb_enc_decide_chk
     end else begin
       if (mb_valid && mb_ready) begin
         open <= 1'b1;
-        mx <= mb_pos.mx;
+        mx <= mb_mx;
         commits <= '0;
         rec_rows <= '0;
       end else if (mb_done) begin
@@ -59,35 +59,41 @@ module sqb_enc_decide_chk
   end
 
   // One MB at a time
-  assert property (@(posedge clk) disable iff (!rst_n || frame_start) mb_ready && mb_valid |-> !open)
-  else $error("decide: MB taken while another is in mode decision");
-  assert property (@(posedge clk) disable iff (!rst_n || frame_start) mb_done |-> open)
-  else $error("decide: done with no MB taken");
+  a_one_mb :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_start) mb_ready && mb_valid |-> !open);
+
+  a_done_open :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_start) mb_done |-> open);
 
   // Coefficients written and committed once per MB, into a free half
+  a_coef_commit :
   assert property (@(posedge clk) disable iff (!rst_n || frame_start)
-      coef_commit |-> open && commits == 2'd0)
-  else $error("decide: coefficient commit %0d of one MB", commits + 2'd1);
-  assert property (@(posedge clk) disable iff (!rst_n || frame_start) coef_wr_valid |-> open)
-  else $error("decide: coefficient row with no MB taken");
-  assert property (@(posedge clk) disable iff (!rst_n || frame_start) mb_done |-> commits == 2'd1)
-  else $error("decide: MB done after %0d coefficient commits", commits);
+      coef_commit |-> open && commits == 2'd0);
+
+  a_coef_open :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_start) coef_wr_valid |-> open);
+
+  a_coef_once :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_start) mb_done |-> commits == 2'd1);
+
+  a_coef_space :
   assert property (@(posedge clk) disable iff (!rst_n || frame_start)
-      mb_valid && mb_ready |-> coef_space)
-  else $error("decide: MB taken with no coefficient buffer half free");
+      mb_valid && mb_ready |-> coef_space);
 
   // Reconstruction rows in order after the coefficient commit, then the commits together
+  a_rec_order :
   assert property (@(posedge clk) disable iff (!rst_n || frame_start)
-      rec_wr_valid |-> open && commits == 2'd1 && next_row == rec_rows && rec_wr_mx == mx)
-  else $error("decide: reconstruction row %0d of column %0d where row %0d of column %0d was due",
-              next_row, rec_wr_mx, rec_rows, mx);
+      rec_wr_valid |-> open && commits == 2'd1 && next_row == rec_rows && rec_wr_mx == mx);
+
+  a_rec_space :
   assert property (@(posedge clk) disable iff (!rst_n || frame_start)
-      rec_wr_valid && rec_rows == '0 |-> rec_space)
-  else $error("decide: reconstruction rows started with no room in the buffer");
+      rec_wr_valid && rec_rows == '0 |-> rec_space);
+
+  a_rec_commit :
   assert property (@(posedge clk) disable iff (!rst_n || frame_start)
-      rec_commit |-> open && rec_rows == 5'(REC_ROWS) && !rec_wr_valid)
-  else $error("decide: reconstruction commit after %0d rows", rec_rows);
+      rec_commit |-> open && rec_rows == 5'(REC_ROWS) && !rec_wr_valid);
+
+  a_commits_together :
   assert property (@(posedge clk) disable iff (!rst_n || frame_start)
-      rec_commit == mb_done && intra_commit == mb_done)
-  else $error("decide: MB done, reconstruction commit and line store commit apart");
+      rec_commit == mb_done && intra_commit == mb_done);
 endmodule

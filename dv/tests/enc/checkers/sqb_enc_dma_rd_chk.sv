@@ -38,32 +38,38 @@ module sqb_enc_dma_rd_chk
   assign burst_end = 13'(m_axi_araddr[11:0]) + 13'({m_axi_arlen, 4'd0}) + 13'(BEAT_BYTES);
 
   // Address channel held until taken, inside the burst and page limits
+  a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr) &&
-      $stable(m_axi_arlen))
-  else $error("dma_rd: AR dropped or changed before it was taken");
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ));
+
+  a_ar_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_arvalid |-> m_axi_arlen < 8'(MAX_BURST) && m_axi_araddr[3:0] == '0 &&
-      burst_end <= 13'(PAGE_BYTES))
-  else $error("dma_rd: burst too long, unaligned or across a 4 KiB page");
+      burst_end <= 13'(PAGE_BYTES));
 
   // At most sixteen bursts outstanding
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= OUTSTANDING_W'(MAX_OUTSTANDING))
-  else $error("dma_rd: more than %0d reads outstanding", MAX_OUTSTANDING);
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= OUTSTANDING_W'(MAX_OUTSTANDING));
 
   // Data channel always ready out of reset, never in it
-  assert property (@(posedge clk) rst_n == m_axi_rready)
-  else $error("dma_rd: rready differs from reset");
+  a_rready :
+  assert property (@(posedge clk) rst_n == m_axi_rready);
 
   // Beats go to one fetcher, and only with a tag
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rsp_valid))
-  else $error("dma_rd: a beat routed to two fetchers");
+  a_route_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rsp_valid));
+
+  a_route_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid != '0 |-> tag_valid && m_axi_rvalid && m_axi_rready)
-  else $error("dma_rd: a beat routed without a tag");
+      rsp_valid != '0 |-> tag_valid && m_axi_rvalid && m_axi_rready);
 
   // One fetcher granted at a time
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0(req_ready) && (req_ready & ~req_valid) == '0)
-  else $error("dma_rd: a request ready without its valid, or two at once");
+  a_grant_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      req_ready
+  ) && (req_ready & ~req_valid) == '0);
 endmodule

@@ -70,34 +70,45 @@ module sqb_enc_dma_wr_chk
   end
 
   // Address held until taken, inside the burst and page limits
+  a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(m_axi_awaddr) &&
-      $stable(m_axi_awlen))
-  else $error("dma_wr: AW dropped or changed before it was taken");
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ));
+
+  a_aw_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_awvalid |-> m_axi_awlen < 8'(MAX_BURST) && m_axi_awaddr[3:0] == '0 &&
-      burst_end <= 13'(PAGE_BYTES))
-  else $error("dma_wr: burst too long, unaligned or across a 4 KiB page");
+      burst_end <= 13'(PAGE_BYTES));
 
   // Data held until taken
+  a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(m_axi_wdata) &&
-      $stable(m_axi_wstrb) && $stable(m_axi_wlast))
-  else $error("dma_wr: W dropped or changed before it was taken");
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ) && $stable(
+      m_axi_wlast
+  ));
 
   // No data beat before its address is issued
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> queued != '0 || aw_new)
-  else $error("dma_wr: W beat before its AW was issued");
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> queued != '0 || aw_new);
 
   // awlen + 1 beats a burst, wlast on the last
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wlast == (beat == length))
-  else $error("dma_wr: wlast on beat %0d of a burst of %0d", beat, length + 8'd1);
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> beat <= length)
-  else $error("dma_wr: more beats than awlen + 1");
+  a_wlast :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wlast == (beat == length));
+
+  a_w_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> beat <= length);
 
   // At most sixteen writes outstanding, and no response without one
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= OUTSTANDING_W'(MAX_OUTSTANDING))
-  else $error("dma_wr: more than %0d writes outstanding", MAX_OUTSTANDING);
-  assert property (@(posedge clk) disable iff (!rst_n) queued <= (POINTER_W + 1)'(MAX_OUTSTANDING))
-  else $error("dma_wr: more than %0d bursts waiting for data", MAX_OUTSTANDING);
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= OUTSTANDING_W'(MAX_OUTSTANDING));
+
+  a_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) queued <= (POINTER_W + 1)'(MAX_OUTSTANDING));
 endmodule

@@ -9,6 +9,7 @@ module sqb_enc_fetch_chk
     input logic rst_n,
 
     input logic frame_start,
+    input logic frame_running,
     input logic frame_stop,
 
     // Frame control
@@ -57,38 +58,50 @@ module sqb_enc_fetch_chk
           read_pointer <= read_pointer + 4'd1;
         end
       end
-      pending <= pending + PENDING_W'(req_valid && req_ready) - PENDING_W'(rsp_valid && rsp_last);
+      pending   <= pending + PENDING_W'(req_valid && req_ready) - PENDING_W'(rsp_valid && rsp_last);
       in_flight <= in_flight + 2'(take) - 2'(retire);
     end
   end
 
   // Requests held until taken, within a burst
+  a_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n || frame_start || frame_stop)
-      req_valid && !req_ready |=> req_valid && $stable(req_addr) && $stable(req_beats))
-  else $error("%s: read request dropped or changed before it was taken", NAME);
+      req_valid && !req_ready |=> req_valid && $stable(
+      req_addr
+  ) && $stable(
+      req_beats
+  ));
+
+  a_req_size :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid |-> req_beats != '0 && req_beats <= BURST_W'(MAX_BURST) && req_addr[3:0] == '0)
-  else $error("%s: read request of a bad size or alignment", NAME);
+      req_valid |-> req_beats != '0 && req_beats <= BURST_W'(MAX_BURST) && req_addr[3:0] == '0);
 
   // Beats only for requests taken, as many as each asked for
-  assert property (@(posedge clk) disable iff (!rst_n) pending <= PENDING_W'(MAX_OUTSTANDING))
-  else $error("%s: more than %0d requests outstanding", NAME, MAX_OUTSTANDING);
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> pending != '0)
-  else $error("%s: beat with no request outstanding", NAME);
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) pending <= PENDING_W'(MAX_OUTSTANDING));
+
+  a_beat_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> pending != '0);
+
+  a_beat_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid && pending != '0 |-> rsp_last == (beat == head_beats - BURST_W'(1)))
-  else $error("%s: last beat flag on beat %0d of %0d", NAME, beat, head_beats);
+      rsp_valid && pending != '0 |-> rsp_last == (beat == head_beats - BURST_W'(1)));
 
   // Take only what is present; retire only what was taken
-  assert property (@(posedge clk) disable iff (!rst_n || frame_start) take |-> present)
-  else $error("%s: MB %0d taken before it was present", NAME, pos_addr);
-  assert property (@(posedge clk) disable iff (!rst_n || frame_start) retire |-> in_flight != '0)
-  else $error("%s: retire with no MB taken", NAME);
-  assert property (@(posedge clk) disable iff (!rst_n || frame_start) in_flight <= 2'd2)
-  else $error("%s: more than two MBs in stage 2", NAME);
+  a_take_present :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_start) take |-> present);
 
-  // Present holds until the MB is taken
-  assert property (@(posedge clk) disable iff (!rst_n || frame_start || frame_stop)
-      present && !take |=> present || !$stable(pos_addr))
-  else $error("%s: present fell for MB %0d before it was taken", NAME, pos_addr);
+  a_retire_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_start) retire |-> in_flight != '0);
+
+  a_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_start) in_flight <= 2'd2);
+
+  // Present holds until the MB is taken while the frame runs. The start cycle is left out in the
+  // antecedent, because present still shows the previous frame's state in that cycle.
+  a_present_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_stop)
+      frame_running && !frame_start && present && !take |=> present || !$stable(
+      pos_addr
+  ));
 endmodule

@@ -69,31 +69,39 @@ module sqb_enc_intra_chk
   end
 
   // One MB at a time, committed once
-  assert property (@(posedge clk) disable iff (!rst_n || frame_start) mb_start |-> !open)
-  else $error("intra: MB started before the previous one committed");
-  assert property (@(posedge clk) disable iff (!rst_n || frame_start) commit_valid |-> open && !mb_start)
-  else $error("intra: commit with no MB started");
-  assert property (@(posedge clk) disable iff (!rst_n || frame_start) blk_valid |-> open)
-  else $error("intra: block written with no MB started");
+  a_one_mb :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_start) mb_start |-> !open);
+
+  a_commit_open :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_start) commit_valid |-> open && !mb_start);
+
+  a_block_open :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_start) blk_valid |-> open);
 
   // Neighbours valid from the start steps to the next start; requests only for an MB started
-  assert property (@(posedge clk) disable iff (!rst_n || frame_start) mb_start |=> !nb_valid)
-  else $error("intra: neighbours still valid after an MB start");
+  a_nb_start :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_start) mb_start |=> !nb_valid);
+
+  a_req_open :
   assert property (@(posedge clk) disable iff (!rst_n || frame_start)
-      req_ready && req_valid |-> nb_valid && open)
-  else $error("intra: request taken with no MB started or before its neighbours were valid");
+      req_ready && req_valid |-> nb_valid && open);
 
   // Requests held until taken
+  a_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n || frame_start)
-      req_valid && !req_ready |=> req_valid && $stable(req_kind) && $stable(req_mode) &&
-      $stable(req_block))
-  else $error("intra: request dropped or changed before it was taken");
+      req_valid && !req_ready |=> req_valid && $stable(
+      req_kind
+  ) && $stable(
+      req_mode
+  ) && $stable(
+      req_block
+  ));
 
   // Rows in order for a request taken: sixteen, eight or one block
-  assert property (@(posedge clk) disable iff (!rst_n || frame_start) pred_valid |-> queued != '0)
-  else $error("intra: prediction with no request");
+  a_pred_req :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_start) pred_valid |-> queued != '0);
+
+  a_pred_rows :
   assert property (@(posedge clk) disable iff (!rst_n || frame_start)
-      pred_valid |-> pred_row == row && pred_last == (row == last_row))
-  else $error("intra: row %0d (last %0b) where row %0d of %0d was due", pred_row, pred_last, row,
-              last_row);
+      pred_valid |-> pred_row == row && pred_last == (row == last_row));
 endmodule

@@ -52,24 +52,32 @@ module sqb_enc_mc_chk
   end
 
   // Commands held until taken
+  a_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n || frame_start)
-      cmd_valid && !cmd_ready |=> cmd_valid && $stable(cmd_chroma) && $stable(cmd_mv) &&
-      $stable(cmd_mx) && $stable(cmd_my))
-  else $error("mc: command dropped or changed before it was taken");
+      cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      cmd_chroma
+  ) && $stable(
+      cmd_mv
+  ) && $stable(
+      cmd_mx
+  ) && $stable(
+      cmd_my
+  ));
 
   // Vectors inside the window's reach
+  a_cmd_reach :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid |-> cmd_mv.x >= MV_W'(REACH_X_MIN) && cmd_mv.x <= MV_W'(REACH_X_MAX) &&
-      cmd_mv.y >= MV_W'(REACH_Y_MIN) && cmd_mv.y <= MV_W'(REACH_Y_MAX))
-  else $error("mc: vector (%0d, %0d) outside the reach", cmd_mv.x, cmd_mv.y);
+      cmd_mv.y >= MV_W'(REACH_Y_MIN) && cmd_mv.y <= MV_W'(REACH_Y_MAX));
 
   // Rows in order for a command taken, sixteen luma or eight chroma, last on the last
-  assert property (@(posedge clk) disable iff (!rst_n || frame_start) pred_valid |-> queued != '0)
-  else $error("mc: prediction row with no command");
+  a_pred_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_start) pred_valid |-> queued != '0);
+
+  a_pred_rows :
   assert property (@(posedge clk) disable iff (!rst_n || frame_start)
-      pred_valid |-> pred_row == row && pred_last == (row == (head_chroma ? 4'd7 : 4'd15)))
-  else $error("mc: row %0d (last %0b) where row %0d of a %s prediction was due", pred_row, pred_last,
-              row, head_chroma ? "chroma" : "luma");
-  assert property (@(posedge clk) disable iff (!rst_n || frame_start) queued <= (POINTER_W + 1)'(4))
-  else $error("mc: more than four commands in the pipeline");
+      pred_valid |-> pred_row == row && pred_last == (row == (head_chroma ? 4'd7 : 4'd15)));
+
+  a_cmd_depth :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_start) queued <= (POINTER_W + 1)'(4));
 endmodule

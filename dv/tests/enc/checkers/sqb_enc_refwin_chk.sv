@@ -9,6 +9,7 @@ module sqb_enc_refwin_chk
     input logic rst_n,
 
     input logic frame_start,
+    input logic frame_running,
     input logic frame_stop,
     input logic [MB_ADDR_W-1:0] pos_addr,
     input logic take,
@@ -37,31 +38,32 @@ module sqb_enc_refwin_chk
   sqb_enc_fetch_chk #(
       .NAME("refwin")
   ) u_fetch (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .frame_start(frame_start),
-      .frame_stop (frame_stop),
-      .pos_addr   (pos_addr),
-      .take       (take),
-      .retire     (retire),
-      .present    (present),
-      .req_valid  (req_valid),
-      .req_ready  (req_ready),
-      .req_addr   (req_addr),
-      .req_beats  (req_beats),
-      .rsp_valid  (rsp_valid),
-      .rsp_last   (rsp_last),
-      .in_flight  (in_flight)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .frame_start  (frame_start),
+      .frame_running(frame_running),
+      .frame_stop   (frame_stop),
+      .pos_addr     (pos_addr),
+      .take         (take),
+      .retire       (retire),
+      .present      (present),
+      .req_valid    (req_valid),
+      .req_ready    (req_ready),
+      .req_addr     (req_addr),
+      .req_beats    (req_beats),
+      .rsp_valid    (rsp_valid),
+      .rsp_last     (rsp_last),
+      .in_flight    (in_flight)
   );
 
   // Mark the banks of the columns that the MB in stage 2 can read
   always_comb begin
     int column;
-    int bank;
+    logic [BANK_W-1:0] bank;
     window_banks = '0;
     for (int offset = -REACH_COLUMNS; offset <= REACH_COLUMNS; offset++) begin
       column = int'(cur_mx) + offset;
-      bank = (int'(cur_bank) + offset + WINDOW_BANKS) % WINDOW_BANKS;
+      bank   = BANK_W'((int'(cur_bank) + offset + WINDOW_BANKS) % WINDOW_BANKS);
       if (column >= 0 && column < int'(mb_cols)) begin
         window_banks[bank] = 1'b1;
       end
@@ -69,13 +71,13 @@ module sqb_enc_refwin_chk
   end
 
   // Lookups only for a macroblock in stage 2
-  assert property (@(posedge clk) disable iff (!rst_n || frame_start) lookup_valid |-> in_flight != '0)
-  else $error("refwin: lookup with no MB taken");
+  a_lookup_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_start) lookup_valid |-> in_flight != '0);
 
   // No beat lands in a bank that the MB in stage 2 can read. A lookup always reads three strips,
   // and the third can lie past the reach and meet a landing beat, which is harmless because none
   // of its samples is picked, so bank_read alone is not checked.
+  a_land_bank :
   assert property (@(posedge clk) disable iff (!rst_n || frame_start)
-      rsp_valid && in_flight != '0 |-> !window_banks[land_bank])
-  else $error("refwin: beat written into bank %0d of the window of MB column %0d", land_bank, cur_mx);
+      rsp_valid && in_flight != '0 |-> !window_banks[land_bank]);
 endmodule

@@ -43,42 +43,60 @@ module sqb_enc_regs_chk
   end
 
   // No ready or response in reset
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
-  else $error("regs: ready asserted in reset");
-  assert property (@(posedge clk) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid)
-  else $error("regs: response valid in reset");
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+
+  a_response_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid);
 
   // Requests held until taken
+  a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr))
-  else $error("regs: AW dropped or changed before it was taken");
+      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ));
+
+  a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(s_axil_wdata) &&
-      $stable(s_axil_wstrb))
-  else $error("regs: W dropped or changed before it was taken");
+      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+      s_axil_wdata
+  ) && $stable(
+      s_axil_wstrb
+  ));
+
+  a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr))
-  else $error("regs: AR dropped or changed before it was taken");
+      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      s_axil_araddr
+  ));
 
   // Responses held until taken
+  a_b_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
-  else $error("regs: B dropped or changed before it was taken");
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+
+  a_r_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata) &&
-      $stable(s_axil_rresp))
-  else $error("regs: R dropped or changed before it was taken");
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
 
   // One write and one read at a time
-  assert property (@(posedge clk) disable iff (!rst_n) addresses <= 2'd1 && data <= 2'd1)
-  else $error("regs: a second write taken before the first was answered");
-  assert property (@(posedge clk) disable iff (!rst_n) reads <= 2'd1)
-  else $error("regs: a second read taken before the first was answered");
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) addresses <= 2'd1 && data <= 2'd1);
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) reads <= 2'd1);
 
   // A response only for a request taken
+  a_b_for_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_bvalid |-> addresses == 2'd1 && data == 2'd1)
-  else $error("regs: B without a write address and data taken");
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> reads == 2'd1)
-  else $error("regs: R without a read taken");
+      s_axil_bvalid |-> addresses == 2'd1 && data == 2'd1);
+
+  a_r_for_read :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> reads == 2'd1);
 endmodule

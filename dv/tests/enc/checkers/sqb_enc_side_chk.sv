@@ -7,6 +7,7 @@ module sqb_enc_side_chk
     input logic rst_n,
 
     input logic frame_start,
+    input logic frame_running,
     input logic frame_stop,
     input logic [MB_ADDR_W-1:0] pos_addr,
     input logic take,
@@ -30,29 +31,36 @@ module sqb_enc_side_chk
   sqb_enc_fetch_chk #(
       .NAME("side")
   ) u_fetch (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .frame_start(frame_start),
-      .frame_stop (frame_stop),
-      .pos_addr   (pos_addr),
-      .take       (take),
-      .retire     (retire),
-      .present    (present),
-      .req_valid  (req_valid),
-      .req_ready  (req_ready),
-      .req_addr   (req_addr),
-      .req_beats  (req_beats),
-      .rsp_valid  (rsp_valid),
-      .rsp_last   (rsp_last),
-      .in_flight  (in_flight)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .frame_start  (frame_start),
+      .frame_running(frame_running),
+      .frame_stop   (frame_stop),
+      .pos_addr     (pos_addr),
+      .take         (take),
+      .retire       (retire),
+      .present      (present),
+      .req_valid    (req_valid),
+      .req_ready    (req_ready),
+      .req_addr     (req_addr),
+      .req_beats    (req_beats),
+      .rsp_valid    (rsp_valid),
+      .rsp_last     (rsp_last),
+      .in_flight    (in_flight)
   );
 
-  // Records held until taken
+  // Records held until taken, and taken only for an MB in stage 2
+  a_record_hold :
   assert property (@(posedge clk) disable iff (!rst_n || frame_start || frame_stop)
-      side_valid && !side_ready |=> side_valid && $stable(side_rec))
-  else $error("side: record dropped or changed before it was taken");
+      side_valid && !side_ready |=> side_valid && $stable(
+      side_rec
+  ));
+
+  a_record_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_start)
+      side_valid && side_ready |-> in_flight != '0);
 
   // The beat FIFO never refuses a beat, because the DMA does not wait
-  assert property (@(posedge clk) disable iff (!rst_n || frame_start) rsp_valid |-> fifo_ready)
-  else $error("side: beat arrived with the FIFO full");
+  a_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_start) rsp_valid |-> fifo_ready);
 endmodule

@@ -7,6 +7,7 @@ module sqb_enc_srcbuf_chk
     input logic rst_n,
 
     input logic frame_start,
+    input logic frame_running,
     input logic frame_stop,
     input logic [MB_ADDR_W-1:0] pos_addr,
     input logic take,
@@ -29,29 +30,30 @@ module sqb_enc_srcbuf_chk
   sqb_enc_fetch_chk #(
       .NAME("srcbuf")
   ) u_fetch (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .frame_start(frame_start),
-      .frame_stop (frame_stop),
-      .pos_addr   (pos_addr),
-      .take       (take),
-      .retire     (retire),
-      .present    (present),
-      .req_valid  (req_valid),
-      .req_ready  (req_ready),
-      .req_addr   (req_addr),
-      .req_beats  (req_beats),
-      .rsp_valid  (rsp_valid),
-      .rsp_last   (rsp_last),
-      .in_flight  (in_flight)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .frame_start  (frame_start),
+      .frame_running(frame_running),
+      .frame_stop   (frame_stop),
+      .pos_addr     (pos_addr),
+      .take         (take),
+      .retire       (retire),
+      .present      (present),
+      .req_valid    (req_valid),
+      .req_ready    (req_ready),
+      .req_addr     (req_addr),
+      .req_beats    (req_beats),
+      .rsp_valid    (rsp_valid),
+      .rsp_last     (rsp_last),
+      .in_flight    (in_flight)
   );
 
   // Reads only for a macroblock in stage 2
-  assert property (@(posedge clk) disable iff (!rst_n || frame_start) read_valid |-> in_flight != '0)
-  else $error("srcbuf: source read with no MB taken");
+  a_read_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_start) read_valid |-> in_flight != '0);
 
   // No beat lands in the slot that the MB in stage 2 reads
+  a_land_slot :
   assert property (@(posedge clk) disable iff (!rst_n || frame_start)
-      rsp_valid && in_flight != '0 |-> land_slot != current_slot)
-  else $error("srcbuf: beat written into the slot being read");
+      rsp_valid && in_flight != '0 |-> land_slot != current_slot);
 endmodule

@@ -145,6 +145,9 @@ module sqb_enc_decide
   logic [3:0][3:0] chroma_blocks;
   logic [3:0][SATD_SUM_W-1:0] chroma_satd;
   logic [1:0] chroma_mode;
+  logic [1:0][1:0] pair_mode;
+  logic [1:0] pair_avail;
+  logic [1:0][SATD_SUM_W-1:0] pair_satd;
 
   // Choice
   winner_e winner;
@@ -420,6 +423,9 @@ module sqb_enc_decide
         // QP, lambda, vectors and candidates
         STATE_SETUP: begin
           setup_step <= setup_step + 2'd1;
+          if (setup_step == 2'd1) begin
+            lambda <= lambda_of(qp);
+          end
           if (setup_step == 2'd0) begin
             logic signed [QP_W+2:0] offset_qp;
             offset_qp = $signed((QP_W + 3)'(frame.cfg.qp)) + (QP_W + 3)'(side_rec.qp_offset);
@@ -431,11 +437,10 @@ module sqb_enc_decide
               qp <= QP_W'(offset_qp);
             end
           end
-          if (setup_step == 2'd1) begin
+          if (setup_step == 2'd3) begin
             logic inter;
             logic [CANDIDATES-1:0] wanted;
             mv_t [CANDIDATES-1:0] vectors;
-            lambda <= lambda_of(qp);
             inter = p_frame && !side_rec.flags[SIDE_FLAG_INTRA];
             vectors[0] = mv_skip;
             vectors[1] = '0;
@@ -804,16 +809,21 @@ module sqb_enc_decide
     end
   end
 
-  always_comb begin
-    logic [SATD_SUM_W-1:0] best;
-    chroma_mode = CHROMA_DC;
-    best = chroma_satd[CHROMA_DC];
-    for (int mode = 3; mode >= 0; mode--) begin
-      if (chroma_avail[mode] && chroma_satd[mode] <= best) begin
-        chroma_mode = 2'(mode);
-        best = chroma_satd[mode];
-      end
+  // Chroma mode of least SATD over the available modes, ties to the lower mode: pairs first
+  always_ff @(posedge clk) begin
+    for (int pair = 0; pair < 2; pair++) begin
+      logic second;
+      second = chroma_avail[2*pair+1] &&
+          (!chroma_avail[2*pair] || chroma_satd[2*pair+1] < chroma_satd[2*pair]);
+      pair_mode[pair]  <= second ? 2'(2 * pair + 1) : 2'(2 * pair);
+      pair_avail[pair] <= chroma_avail[2*pair] || chroma_avail[2*pair+1];
+      pair_satd[pair]  <= second ? chroma_satd[2*pair+1] : chroma_satd[2*pair];
     end
+  end
+
+  always_ff @(posedge clk) begin
+    chroma_mode <= (pair_avail[1] && (!pair_avail[0] || pair_satd[1] < pair_satd[0])) ?
+        pair_mode[1] : pair_mode[0];
   end
 
   // Final pass: the winner's predictions, then its blocks through the transform

@@ -77,6 +77,7 @@ module sqb_enc_dma_wr
   logic [PAGE_W:0] page_room;
   logic [BURST_W-1:0] out_beats;
   logic out_ready;
+  logic drain_stream;
   logic [OUT_LEVEL_W-1:0] claimed;
   logic [OUT_LEVEL_W-1:0] available;
 
@@ -229,8 +230,16 @@ module sqb_enc_dma_wr
   // Stream bursts of up to 16 beats with every beat present, cut at 4 KiB pages
   assign page_room = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(out_addr[PAGE_W+3:4]);
 
-  // Beats in the buffer that no issued burst has claimed yet
-  assign available = out.level - claimed;
+  // Beats in the buffer that no issued burst has claimed yet, a cycle late. A stream burst cannot
+  // issue in two cycles running, because the address register is still full in the second, so the
+  // late count always includes the previous burst's claim.
+  always_ff @(posedge clk) begin
+    if (!flush_n) begin
+      available <= '0;
+    end else begin
+      available <= out.level - claimed;
+    end
+  end
 
   always_comb begin
     out_beats = BURST_W'(MAX_BURST);
@@ -242,7 +251,10 @@ module sqb_enc_dma_wr
     end
   end
 
-  assign out_ready = !blocked && (available != '0) && (OUT_LEVEL_W'(out_beats) <= available);
+  // After an overflow the stream's bytes below OUT_SIZE still go out, unless a write failed
+  assign drain_stream = out.overflow && !error_seen;
+  assign out_ready = (!blocked || drain_stream) && (available != '0) &&
+      (OUT_LEVEL_W'(out_beats) <= available);
 
   always_ff @(posedge clk) begin
     if (!flush_n) begin
@@ -448,5 +460,6 @@ module sqb_enc_dma_wr
 
   // Idle once every group is drained or discarded and every burst has its response
   assign err.idle = ((fill_seq == drain_seq) || blocked) && (outstanding == '0) &&
-      !m_axi_awvalid && !rec.commit && !rec.wr_valid;
+      !m_axi_awvalid && !rec.commit && !rec.wr_valid &&
+      !(drain_stream && out.level != '0);
 endmodule

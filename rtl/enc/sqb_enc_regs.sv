@@ -42,8 +42,9 @@ module sqb_enc_regs
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam int unsigned ALIGN_BITS = $clog2(BASE_ALIGN);
   localparam int unsigned ROWS_W = 12;
+  localparam int unsigned MB_ROWS_W = 8;
   localparam int unsigned EXTENT_W = AXI_AW + ROWS_W;
-  localparam int unsigned SETTLE_CYCLES = 6;
+  localparam int unsigned SETTLE_CYCLES = 7;
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
   localparam int unsigned PLANES = 4;
 
@@ -216,15 +217,13 @@ module sqb_enc_regs
   // Push checks and queue
   logic [SETTLE_W-1:0] settle;
   logic staging_write;
-  logic [ROWS_W-1:0] luma_rows;
-  logic [ROWS_W-1:0] chroma_rows;
+  logic [MB_ROWS_W-1:0] mb_rows;
+  logic [1:0][1:0][MB_ROWS_W-1:0] mb_rows_q;
   logic [PLANES-1:0][AXI_AW-1:0] plane_base;
-  logic [PLANES-1:0][AXI_AW-1:0] plane_stride;
-  logic [PLANES-1:0][ROWS_W-1:0] plane_rows;
-  logic [PLANES-1:0][AXI_AW-1:0] stride_q;
-  logic [PLANES-1:0][ROWS_W-1:0] rows_q;
-  logic [PLANES-1:0][AXI_AW/2+ROWS_W-1:0] extent_low;
-  logic [PLANES-1:0][AXI_AW/2+ROWS_W-1:0] extent_high;
+  logic [1:0][AXI_AW-1:0] stride_q;
+  logic [1:0][1:0][1:0][AXI_AW/2+3:0] partial;
+  logic [1:0][AXI_AW/2+MB_ROWS_W-1:0] extent_low;
+  logic [1:0][AXI_AW/2+MB_ROWS_W-1:0] extent_high;
   logic [PLANES-1:0][EXTENT_W:0] plane_low;
   logic [PLANES-1:0][EXTENT_W:0] plane_end_q;
   logic overlap;
@@ -506,40 +505,48 @@ module sqb_enc_regs
 
   // Plane extents of REC and REF: stride times rows as two half products
   assign p_frame = (frame_type_raw == 2'(FRAME_P));
-  assign luma_rows = ROWS_W'((frame_height + DIM_W'(15)) >> 4) << 4;
-  assign chroma_rows = luma_rows >> 1;
+  assign mb_rows = MB_ROWS_W'((frame_height + DIM_W'(15)) >> 4);
 
   assign plane_base[0] = frame_address[ADDR_REC_LUMA];
   assign plane_base[1] = frame_address[ADDR_REC_CHROMA];
   assign plane_base[2] = frame_address[ADDR_REF_LUMA];
   assign plane_base[3] = frame_address[ADDR_REF_CHROMA];
-  assign plane_stride[0] = frame_address[ADDR_REC_STRIDE];
-  assign plane_stride[1] = frame_address[ADDR_REC_STRIDE];
-  assign plane_stride[2] = frame_address[ADDR_REF_STRIDE];
-  assign plane_stride[3] = frame_address[ADDR_REF_STRIDE];
-  assign plane_rows[0] = luma_rows;
-  assign plane_rows[1] = chroma_rows;
-  assign plane_rows[2] = luma_rows;
-  assign plane_rows[3] = chroma_rows;
 
-  // Register the multiplier operands, so that the products start at flops
+  // Register the multiplier operands, one copy of the MB rows a product, so that the products
+  // start at flops
   always_ff @(posedge clk) begin
-    stride_q <= plane_stride;
-    rows_q   <= plane_rows;
+    stride_q[0] <= frame_address[ADDR_REC_STRIDE];
+    stride_q[1] <= frame_address[ADDR_REF_STRIDE];
+    mb_rows_q   <= {4{mb_rows}};
   end
 
+  // A luma plane spans stride * 16 rows per MB row and a chroma plane half of that: the REC and REF
+  // stride halves times the MB rows, each as two products of four rows' bits, then their sum
   always_ff @(posedge clk) begin
-    for (int plane = 0; plane < PLANES; plane++) begin
-      extent_low[plane]  <= stride_q[plane][AXI_AW/2-1:0] * rows_q[plane];
-      extent_high[plane] <= stride_q[plane][AXI_AW-1:AXI_AW/2] * rows_q[plane];
+    for (int frame_index = 0; frame_index < 2; frame_index++) begin
+      for (int half = 0; half < 2; half++) begin
+        for (int nibble = 0; nibble < 2; nibble++) begin
+          partial[frame_index][half][nibble] <=
+              stride_q[frame_index][AXI_AW/2*half+:AXI_AW/2] *
+              mb_rows_q[frame_index][half][4*nibble+:4];
+        end
+      end
+      extent_low[frame_index] <= (AXI_AW / 2 + MB_ROWS_W)'(partial[frame_index][0][0]) +
+          ((AXI_AW / 2 + MB_ROWS_W)'(partial[frame_index][0][1]) << 4);
+      extent_high[frame_index] <= (AXI_AW / 2 + MB_ROWS_W)'(partial[frame_index][1][0]) +
+          ((AXI_AW / 2 + MB_ROWS_W)'(partial[frame_index][1][1]) << 4);
     end
   end
 
-  // Add the base and the two half products in two stages
+  // Add the base and the two shifted half products in two stages
   always_ff @(posedge clk) begin
     for (int plane = 0; plane < PLANES; plane++) begin
-      plane_low[plane] <= (EXTENT_W + 1)'(plane_base[plane]) + (EXTENT_W + 1)'(extent_low[plane]);
-      plane_end_q[plane] <= plane_low[plane] + ((EXTENT_W + 1)'(extent_high[plane]) << (AXI_AW / 2));
+      logic [2:0] shift;
+      shift = plane[0] ? 3'd3 : 3'd4;
+      plane_low[plane] <= (EXTENT_W + 1)'(plane_base[plane]) +
+          ((EXTENT_W + 1)'(extent_low[plane>>1]) << shift);
+      plane_end_q[plane] <= plane_low[plane] +
+          ((EXTENT_W + 1)'(extent_high[plane>>1]) << (AXI_AW / 2 + 32'(shift)));
     end
   end
 

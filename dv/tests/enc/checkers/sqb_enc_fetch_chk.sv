@@ -2,9 +2,7 @@
 
 module sqb_enc_fetch_chk
   import sqb_enc_pkg::*;
-#(
-    parameter string NAME = "fetch"
-) (
+(
     input logic clk,
     input logic rst_n,
 

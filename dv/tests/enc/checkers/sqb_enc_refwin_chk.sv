@@ -35,9 +35,7 @@ module sqb_enc_refwin_chk
   logic [1:0] in_flight;
   logic [WINDOW_BANKS-1:0] window_banks;
 
-  sqb_enc_fetch_chk #(
-      .NAME("refwin")
-  ) u_fetch (
+  sqb_enc_fetch_chk u_fetch (
       .clk          (clk),
       .rst_n        (rst_n),
       .frame_start  (frame_start),

@@ -28,9 +28,7 @@ module sqb_enc_side_chk
 );
   logic [1:0] in_flight;
 
-  sqb_enc_fetch_chk #(
-      .NAME("side")
-  ) u_fetch (
+  sqb_enc_fetch_chk u_fetch (
       .clk          (clk),
       .rst_n        (rst_n),
       .frame_start  (frame_start),

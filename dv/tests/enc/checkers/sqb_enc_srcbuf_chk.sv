@@ -27,9 +27,7 @@ module sqb_enc_srcbuf_chk
 );
   logic [1:0] in_flight;
 
-  sqb_enc_fetch_chk #(
-      .NAME("srcbuf")
-  ) u_fetch (
+  sqb_enc_fetch_chk u_fetch (
       .clk          (clk),
       .rst_n        (rst_n),
       .frame_start  (frame_start),

@@ -91,13 +91,3 @@ hang.
        in ``make mutants``.
      - The flow pairs the denoise unit's registers by name and proves each of
        its 3,316 partitions. A miter of the two copies did not finish.
-   * - In the encoder, ``FRAME_DONE`` can pulse while the write DMA
-       presents a stream burst (``a_end_dma`` of the frame control checker,
-       in ``test_frames.test_smallest_frame`` and in the other top-level
-       entries).
-     - The specification lets a frame complete only after every write of
-       its stream has its response. In the cycle that ``FRAME_DONE`` pulses
-       at the end of the 16x16 P frame of that test, ``m_axi_awvalid`` and
-       ``m_axi_wvalid`` are high and one write burst is outstanding. The
-       stream still matches the model, because the testbench reads memory
-       later. The RTL is not changed yet.

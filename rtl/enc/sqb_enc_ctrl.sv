@@ -99,7 +99,8 @@ module sqb_enc_ctrl
 
   // Hand a macroblock to mode decision once every fetcher holds its data
   assign present = fetch_win.present && fetch_src.present && fetch_side.present;
-  assign mb.valid = (state == STATE_RUN) && !walk_done && present;
+  // The fetchers clear their state at the frame start, so their flags are stale in that cycle
+  assign mb.valid = (state == STATE_RUN) && !frame.start && !walk_done && present;
   assign mb.pos = pos;
   assign handover = mb.valid && mb.ready;
 
@@ -113,7 +114,7 @@ module sqb_enc_ctrl
   assign fetch_src.retire = mb.done;
   assign fetch_side.retire = mb.done;
 
-  assign ctl.wait_fetch = (state == STATE_RUN) && !walk_done && mb.ready && !present;
+  assign ctl.wait_fetch = (state == STATE_RUN) && !frame.start && !walk_done && mb.ready && !present;
 
   // Raster walk with slice rows
   always_ff @(posedge clk) begin

@@ -57,7 +57,7 @@ module sqb_enc_dma_rd_chk
 
   // Data channel always ready out of reset, never in it
   a_rready :
-  assert property (@(posedge clk) rst_n == m_axi_rready);
+  assert property (@(posedge clk) !$isunknown(rst_n) |-> rst_n == m_axi_rready);
 
   // Beats go to one fetcher, and only with a tag
   a_route_one :

@@ -43,6 +43,7 @@ bind sqb_host sqb_host_chk u_host_chk (
     .job_size       (job_size),
     .job_prod       (job_prod),
     .job_fetch      (job_fetch),
+    .job_cons       (job_cons),
     .evq_prod       (evq_prod),
     .evq_stopped    (evq_stopped),
     .retry_cycles   (retry_cycles),

@@ -55,6 +55,7 @@ module sqb_host_chk
     input logic [8:0] job_size,
     input logic [7:0] job_prod,
     input logic [7:0] job_fetch,
+    input logic [7:0] job_cons,
     input logic [11:0] evq_prod,
     input logic evq_stopped,
     input logic [15:0] retry_cycles,
@@ -78,6 +79,9 @@ module sqb_host_chk
   logic [ORDER_COUNT_W-1:0] order_count;
   logic order_pop;
   logic [WORD_BITS-1:0] written_word;
+  logic [7:0] prod_seen;
+  logic [8:0] prod_step;
+  logic [9:0] jobs_posted;
   logic [AXI_AW-1:0] written_addr;
   logic [AXI_AW-1:0] written_slot;
   logic written_last;
@@ -243,6 +247,26 @@ module sqb_host_chk
   assert property (@(posedge clk) disable iff (!host_rst_n)
       (job_size == '0) ? (job_prod == '0 && job_fetch == '0) :
       ({1'b0, job_prod} < job_size && {1'b0, job_fetch} < job_size));
+
+  // Count the jobs posted and not yet handed over. The count stops at 0, because the unit bench
+  // hands over events of jobs that it never posted.
+  assign prod_step = (job_prod >= prod_seen) ? 9'(job_prod - prod_seen) :
+      9'({1'b0, job_prod} + job_size - {1'b0, prod_seen});
+
+  always_ff @(posedge clk) begin
+    if (!host_rst_n) begin
+      prod_seen   <= '0;
+      jobs_posted <= '0;
+    end else begin
+      prod_seen   <= job_prod;
+      jobs_posted <= jobs_posted + 10'(prod_step) - 10'(evt_handover && jobs_posted != '0);
+    end
+  end
+
+  // Check the ring never holds more than JOB_SIZE - 1 jobs
+  a_ring_capacity :
+  assert property (@(posedge clk) disable iff (!host_rst_n)
+      job_size != '0 |-> jobs_posted < 10'(job_size));
 
   // Check the producer slot stays inside a running queue
   a_queue_index :

@@ -143,6 +143,14 @@ module sqb_host_regs
   logic ring_quiet_q;
   logic evq_quiet_q;
   logic evq_stopped_q;
+  logic [7:0] ring_cons_q;
+  logic [8:0] ring_used_q;
+  logic [8:0] prod_ahead;
+  logic [8:0] prod_wrapped;
+  logic [8:0] new_ahead;
+  logic [8:0] new_wrapped;
+  logic [8:0] new_used;
+  logic job_prod_ok;
   logic [8:0] new_job_size;
   logic [12:0] new_evq_size;
   logic job_size_ok;
@@ -253,13 +261,21 @@ module sqb_host_regs
       ring_quiet_q <= 1'b0;
       evq_quiet_q <= 1'b0;
       evq_stopped_q <= 1'b0;
+      ring_cons_q <= '0;
+      ring_used_q <= '0;
     end else begin
       busy_q <= busy || job_start;
       ring_quiet_q <= !enable && !busy && (job_fetch == job_prod) && (job_cons == job_prod);
       evq_quiet_q <= !enable && !busy && evq_drained;
       evq_stopped_q <= evq_stopped;
+      ring_cons_q <= job_cons;
+      ring_used_q <= prod_ahead[8] ? prod_wrapped : prod_ahead;
     end
   end
+
+  // Count the ring's posted jobs from the consumer index
+  assign prod_ahead = {1'b0, job_prod} - {1'b0, job_cons};
+  assign prod_wrapped = prod_ahead + job_size;
 
   // Refuse writes that would leave the ring, the queue or a running job inconsistent
   assign new_job_size = w_data[8:0];
@@ -268,6 +284,14 @@ module sqb_host_regs
       (new_job_size > {1'b0, job_prod});
   assign evq_size_ok = (new_evq_size >= 13'(SIZE_MIN)) && (new_evq_size <= 13'(EVQ_MAX)) &&
       (evq_stopped_q || (new_evq_size > {1'b0, evq_prod}));
+
+  // A producer write may move the index on by at most the free slots. Measured from the consumer
+  // index, the new index must then lie at or past the old one. The consumer index of the cycle
+  // before is used, which can only hold back a write, never let one overfill the ring.
+  assign new_ahead = {1'b0, w_data[7:0]} - {1'b0, ring_cons_q};
+  assign new_wrapped = new_ahead + job_size;
+  assign new_used = new_ahead[8] ? new_wrapped : new_ahead;
+  assign job_prod_ok = ({1'b0, w_data[7:0]} < job_size) && (new_used >= ring_used_q);
 
   // Refuse ENABLE until both queues have a size, because a zero size would put the ring and the
   // event slots outside their queues
@@ -279,7 +303,7 @@ module sqb_host_regs
       REG_CTRL: reg_refused = w_data[CTRL_ENABLE] && !w_data[CTRL_SOFT_RESET] && !queues_sized;
       REG_JOB_BASE: reg_refused = !ring_quiet_q;
       REG_JOB_SIZE: reg_refused = !ring_quiet_q || !job_size_ok;
-      REG_JOB_PROD: reg_refused = ({1'b0, w_data[7:0]} >= job_size);
+      REG_JOB_PROD: reg_refused = !job_prod_ok;
       REG_EVQ_BASE: reg_refused = !evq_stopped_q && !evq_quiet_q;
       REG_EVQ_SIZE: reg_refused = (!evq_stopped_q && !evq_quiet_q) || !evq_size_ok;
       REG_RETRY: reg_refused = (w_data[15:0] == '0);

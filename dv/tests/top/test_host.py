@@ -31,10 +31,11 @@ WRITABLE = {
     "RETRY": 0xFFFF, "WT_BASE": 0xFFFFFFFF, "CAND_THRESH": 0xFFFF, "DBG_ADDR": 0xFFFF,
 }
 
-# Patterns that the write guards accept, in an order that keeps JOB_PROD below JOB_SIZE
+# Patterns that the write guards accept, in an order that keeps JOB_PROD below JOB_SIZE and only
+# moves it on, because a step back would post more jobs than the ring holds
 GUARDED_PATTERNS = {
     "JOB_SIZE": (0xFFFFFF00, 0xA5A5A402, 0x00000100),
-    "JOB_PROD": (0xFFFFFFFF, 0xA5A5A5A5, 0),
+    "JOB_PROD": (0xFFFFFF00, 0xA5A5A5A5, 0xFFFFFFFF),
     "EVQ_SIZE": (0xFFFFF000, 0xA5A5A002, 0x00001000),
     "RETRY": (0xFFFFFFFF, 0xA5A5A5A5, 0x00010001),
 }
@@ -96,6 +97,15 @@ async def register_reset_values(dut):
             assert seen == pattern & mask, f"{name} wrote 0x{pattern:08x}, read 0x{seen:08x}"
     await tb.regs.write("LAST_ERROR", 0x12345678)
     assert await tb.regs.read("LAST_ERROR") == 0, "a write to LAST_ERROR must clear it"
+
+    # Empty the ring with a soft reset, so that ENABLE below starts no job
+    tb.log.info("soft reset to empty the ring, then small queues")
+    await tb.regs.control(enable=0, SOFT_RESET=1)
+    while (await tb.regs.status())["SOFT_RESET"]:
+        await tb.cycles(8)
+    assert await tb.regs.read("JOB_PROD") == 0, "the soft reset kept JOB_PROD"
+    await tb.regs.write("JOB_SIZE", 2)
+    await tb.regs.write("EVQ_SIZE", 2)
 
     tb.log.info("read-only registers ignore writes")
     for name in ("ID", "BUILD", "JOB_CONS", "JOB_FETCH", "EVQ_PROD", "FRAME_COUNT", "PERF_TOTAL"):

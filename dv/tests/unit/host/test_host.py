@@ -349,10 +349,11 @@ RW_MASKS = {
 }
 RESET_NONZERO = {RETRY: 64}
 
-# Patterns that the write guards accept, with the size written before the producer index
+# Patterns that the write guards accept, with the size written before the producer index. The
+# producer index only moves on, because a step back would post more jobs than the ring holds.
 LEGAL_PATTERNS = {
     JOB_SIZE: (0xFFFFFF00, 0xA5A5A402, 0x00000100),
-    JOB_PROD: (0xFFFFFFFF, 0xA5A5A5A5, 0),
+    JOB_PROD: (0xFFFFFF00, 0xA5A5A5A5, 0xFFFFFFFF),
     EVQ_SIZE: (0xFFFFF000, 0xA5A5A002, 0x00001000),
     RETRY: (0xFFFFFFFF, 0xA5A5A5A5, 0x00010001),
 }

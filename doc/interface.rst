@@ -92,7 +92,8 @@ that breaks the rule of its register is refused (see `Refused writes`_).
      - Only while the block is disabled and idle with an empty ring (see
        `Job ring`_).
    * - ``JOB_PROD``
-     - Any time, with a slot index below ``JOB_SIZE``.
+     - Any time, with a slot index below ``JOB_SIZE`` that posts no more jobs
+       than the ring has free slots.
    * - ``EVQ_BASE``, ``EVQ_SIZE``
      - While ``STATUS.EVQ_STOPPED`` is set, before ``CTRL.EVQ_RESTART``, or
        while ENABLE and BUSY are clear and every event of the jobs that ran
@@ -604,8 +605,12 @@ queue. The value checked is that of the field, so a ``JOB_SIZE`` write of
      - The ``JOB_BASE`` condition holds, or the value is below 2, above 256
        or not above ``JOB_PROD``.
    * - ``JOB_PROD``
-     - The value is not below ``JOB_SIZE``. Every write is refused while
-       ``JOB_SIZE`` holds its reset value of 0.
+     - The value is not below ``JOB_SIZE``, or the write posts more jobs than
+       the ring has free slots. A write of ``new`` over ``old`` posts
+       ``(new - old) mod JOB_SIZE`` jobs, and the ring has
+       ``JOB_SIZE - 1 - ((old - JOB_CONS) mod JOB_SIZE)`` free slots. A write
+       of the value that the register holds posts none and is kept. Every
+       write is refused while ``JOB_SIZE`` holds its reset value of 0.
    * - ``EVQ_BASE``
      - ``STATUS.EVQ_STOPPED`` is clear, and ENABLE or BUSY is set or an event
        that a job has handed over is not yet written.
@@ -870,9 +875,10 @@ Job ring
 
 The ring has ``JOB_SIZE`` slots. ``JOB_PROD``, ``JOB_FETCH`` and
 ``JOB_CONS`` are slot indices that wrap from ``JOB_SIZE - 1`` to 0. No job is
-waiting when ``JOB_FETCH`` equals ``JOB_PROD``. You must never advance
-``JOB_PROD`` onto ``JOB_CONS``, so at most ``JOB_SIZE - 1`` jobs are
-outstanding.
+waiting when ``JOB_FETCH`` equals ``JOB_PROD``. At most ``JOB_SIZE - 1`` jobs
+are outstanding, because a ``JOB_PROD`` write that would post more is refused
+(see `Refused writes`_). Read ``JOB_CONS`` before you post, so that you know
+which slots are free.
 
 * While ENABLE is set and ``JOB_FETCH`` differs from ``JOB_PROD``, the block
   reads the descriptor at ``JOB_FETCH`` and advances ``JOB_FETCH`` when it
@@ -1352,10 +1358,16 @@ Concurrent requests
    * - ``JOB_PROD`` write and a fetch decision in the same cycle
      - The fetch uses the old value. The new descriptor is fetched in a
        later cycle, so no posted descriptor is missed.
-   * - ``JOB_PROD`` write in the cycle in which a job is accepted or hands
-       over its event
-     - The check reads only ``JOB_SIZE``, which only your writes change, so
-       the outcome does not depend on the job.
+   * - ``JOB_PROD`` write in the cycle in which a job is accepted
+     - The check does not read job acceptance, so the outcome does not
+       depend on the job.
+   * - ``JOB_PROD`` write as ``JOB_CONS`` advances
+     - The write is checked against the ``JOB_CONS`` of the cycle before it
+       takes effect. ``JOB_CONS`` advances in the cycle after a job hands over
+       its event, so a write in the cycle of the handover or in the next
+       cycle is checked against the old ``JOB_CONS``. If it needs the slot
+       that the handover frees, it is refused and you can write it again.
+       From the second cycle after the handover the new ``JOB_CONS`` is used.
    * - ``CTRL.ENABLE`` write and a change of ``JOB_SIZE`` or ``EVQ_SIZE``
      - The check reads only the two sizes, which only your writes and a soft
        reset change. Register accesses run one at a time and a soft reset

@@ -77,6 +77,10 @@
 #define SQB_JOB_INDEX_MASK     0xFFu
 #define SQB_JOB_SIZE_MIN       2u
 #define SQB_JOB_SIZE_MAX       256u
+#define SQB_JOB_POSTED(size, prod, cons) \
+  (((uint32_t)(prod) + (uint32_t)(size) - (uint32_t)(cons)) % (uint32_t)(size))
+#define SQB_JOB_FREE(size, prod, cons) \
+  ((uint32_t)(size) - 1u - SQB_JOB_POSTED(size, prod, cons))
 #define SQB_EVQ_BASE_MASK      0xFFFFFFF0u
 #define SQB_EVQ_SIZE_MASK      0x1FFFu
 #define SQB_EVQ_PROD_MASK      0xFFFu
@@ -96,7 +100,9 @@
  * SQB_RESP_SLVERR and the register keeps its value. A CTRL write that sets
  * SQB_CTRL_ENABLE without SQB_CTRL_SOFT_RESET is refused while JOB_SIZE is below
  * SQB_JOB_SIZE_MIN or EVQ_SIZE is below SQB_EVQ_SIZE_MIN, so program both before you
- * enable the block.
+ * enable the block. A JOB_PROD write that moves the index on by more than
+ * SQB_JOB_FREE(JOB_SIZE, JOB_PROD, JOB_CONS) slots is refused, so read JOB_CONS before
+ * you post.
  */
 
 /* LAST_ERROR */

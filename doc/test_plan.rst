@@ -426,6 +426,10 @@ it kept its value, then runs the next legal job against the model.
    * - ``JOB_PROD`` at or past ``JOB_SIZE``
      - ``test_guards.job_prod_past_size``
      - ``c_guard_job_prod``
+   * - ``JOB_PROD`` that posts more jobs than the ring has free slots, on a
+       ring filled to ``JOB_SIZE - 1`` jobs that then drains
+     - ``test_guards.job_prod_overfill``
+     - ``c_guard_job_prod_full``
    * - ``EVQ_BASE`` written while enabled, busy, or with an event waiting in
        the block
      - ``test_guards.event_queue_moved_outside_rule``

@@ -76,7 +76,8 @@ bind sqb_host sqb_host_cov u_host_cov (
     .write_done     (evt_wr.done),
     .write_done_resp(evt_wr.done_resp),
     .evq_base       (evq_base),
-    .evq_size       (evq_size)
+    .evq_size       (evq_size),
+    .job_size       (job_size)
 );
 
 bind sqb_dma sqb_dma_cov u_dma_cov (

@@ -45,7 +45,8 @@ module sqb_host_cov
     input logic write_done,
     input logic [1:0] write_done_resp,
     input logic [31:0] evq_base,
-    input logic [12:0] evq_size
+    input logic [12:0] evq_size,
+    input logic [8:0] job_size
 );
   localparam int unsigned SLOT_BYTES = WORD_BITS / 8;
   localparam int unsigned SLOTS_PER_BEAT = BEAT_BYTES / SLOT_BYTES;
@@ -202,6 +203,9 @@ module sqb_host_cov
   c_guard_job_prod :
   cover property (@(posedge clk) disable iff (!host_rst_n)
       write_refused && write_addr == REG_JOB_PROD);
+  c_guard_job_prod_full :
+  cover property (@(posedge clk) disable iff (!host_rst_n)
+      write_refused && write_addr == REG_JOB_PROD && {1'b0, write_data[7:0]} < job_size);
   c_guard_evq_base :
   cover property (@(posedge clk) disable iff (!host_rst_n)
       write_refused && write_addr == REG_EVQ_BASE);

@@ -8,10 +8,10 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
 import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
 from sqbmodel import gen  # noqa: E402
-from sqbmodel.packer import CONV_BIN, SCORE, Layer  # noqa: E402
+from sqbmodel.packer import CONV_BIN, CONV_PLANE8, SCORE, Layer  # noqa: E402
 
 from sqbtb import (  # noqa: E402
-    EVQ_BASE, JOB_BASE, WT_BASE, DescFault, Descriptor, ErrorSource, EventType, Resp, Testbench,
+    CAND_BASE, EVQ_BASE, FRAME_BASE, JOB_BASE, WT_BASE, DescFault, Descriptor, ErrorSource, EventType, Resp, Testbench,
     expect_event,
 )
 from sqbtb.builds import model_build  # noqa: E402
@@ -323,3 +323,53 @@ async def enable_without_queue_sizes(dut):
                                    bias_range=(100, 200)))
     await legal_jobs(tb, runner, rng)
     assert await tb.regs.read("EVQ_PROD") == 1, "the job's event is not in slot 0"
+
+
+@cocotb.test()
+async def job_prod_overfill(dut):
+    """A producer write past the free slots is refused, and every posted job then runs once."""
+    layers = [Layer(CONV_PLANE8, k=3, cout=32), Layer(SCORE, k=1, cout=3, cand=1)]
+    tb, runner, rng = await bring_up(dut, seed=89, layers=layers, job_ring=8, cand_thresh=100)
+    width, height = 9, 7
+
+    # Post a full ring while disabled, each job with its own frame and candidate buffer
+    await tb.regs.control(enable=0)
+    jobs = []
+    for number in range(tb.jobs.size - 1):
+        desc = runner.descriptor(width, height, frame_base=FRAME_BASE + 0x1000 * number,
+                                 cand_base=CAND_BASE + 0x1000 * number)
+        jobs.append(await runner.submit(desc, gen.random_frame(rng, height, width)))
+    full = tb.jobs.producer
+    assert full == tb.jobs.size - 1 and await tb.regs.read("JOB_PROD") == full
+    tb.log.info("ring of %d holds %d jobs, JOB_CONS %d", tb.jobs.size, len(jobs),
+                await tb.regs.read("JOB_CONS"))
+
+    # Write one more job, then other indices that post too many or step back
+    tb.jobs.place(Descriptor(width=width, height=height), full)
+    await expect_kept(tb, "JOB_PROD", (0, 3, 6, 0x100), full)
+    await tb.regs.write("JOB_PROD", full)
+    assert await tb.regs.read("JOB_PROD") == full, "a write of the same index was not kept"
+    assert await tb.regs.read("JOB_FETCH") == 0, "the block fetched while disabled"
+
+    # Drain the ring and check each job against the model
+    tb.log.info("enabling and draining the ring")
+    await tb.regs.control(enable=1)
+    failures = []
+    for job in jobs:
+        errors = await runner.finish(job, check_maps=job is jobs[-1])
+        failures += [f"job {job.index}: {text}" for text in errors]
+    assert not failures, "; ".join(failures)
+    await tb.cycles(2000)
+    assert tb.events.take() is None, "an event beyond the posted jobs was written"
+    assert await tb.regs.read("JOB_CONS") == full and await tb.regs.read("JOB_FETCH") == full
+    for slot in range(tb.jobs.size):
+        start = tb.jobs.slot_address(slot)
+        reads = len(tb.dram.reads_in(start, start + 32))
+        assert reads == (slot < full), f"slot {slot} descriptor read {reads} times"
+    tb.check_axi()
+    assert not tb.events.overwrites, "an event was written over a valid slot"
+
+    tb.log.info("the freed slots take the next jobs")
+    await run_jobs(tb, runner, [(runner.descriptor(width, height), gen.random_frame(rng, height, width))
+                                for _ in range(2)])
+    assert await tb.regs.read("JOB_CONS") == 1, "the ring did not wrap past slot 7"

@@ -447,6 +447,20 @@ it kept its value, then runs the next legal job against the model.
      - ``test_guards.weights_and_threshold_while_busy``
      - ``c_guard_cand_thresh``
 
+``test_meet`` lands guarded writes in the cycles that the specification's
+table of requests that meet names, and checks the stated outcome of each.
+It replays one scenario from reset without random memory stalls, so every
+replay runs the same cycles, finds the cycle of the event in a first replay,
+and checks in every later one that the write was decoded at the intended
+offset from it. It covers ``WT_BASE`` and ``CAND_THRESH`` in the cycle a job
+is accepted and the next, ``WT_BASE`` in the cycle BUSY clears and the next,
+``JOB_PROD`` in the cycle a job is accepted and around a descriptor fetch
+decision, ``JOB_PROD`` on a full ring in the cycle of a handover and the two
+after it, ``JOB_BASE`` and ``EVQ_BASE`` in the cycle their rule comes to be
+met and the next, a ``DBG_DATA`` write in the cycle a job is accepted and the
+next, and ``CTRL.ENABLE`` offered in the cycle a ``JOB_SIZE`` write is
+decoded.
+
 Abort and soft reset
 --------------------
 

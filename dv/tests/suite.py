@@ -93,6 +93,14 @@ SUITE = [
         "random_init": "sqb_top",
     },
     {
+        "name": "top_meet",
+        "tests": "dv/tests/top/test_meet.py",
+        "top": "sqb_top",
+        "filelists": DEFAULT,
+        "sources": CHECKERS,
+        "random_init": "sqb_top",
+    },
+    {
         "name": "top_compute",
         "tests": "dv/tests/top/test_compute.py",
         "top": "sqb_top",

@@ -50,19 +50,6 @@ hang.
        with zero-delay cell models.
      - A larger frame on the synthesized netlist takes hours in the
        simulator. The same network runs on the RTL in ``make test``.
-   * - No test drives the cycle-level outcomes of the refused register
-       writes that the specification gives in its table of requests that
-       meet (for example a ``WT_BASE`` write in the cycle a job is
-       accepted).
-     - The refused writes themselves are tested at the top level
-       (``test_guards``), and the outcomes in the table follow from the
-       registered guard conditions, read in the RTL only.
-   * - A ``JOB_PROD`` write that moves the producer index onto or past
-       ``JOB_CONS`` is not refused, so jobs posted beyond a full ring are
-       lost.
-     - The ring indices wrap, so the hardware cannot tell a full ring from
-       an empty one by the indices alone. The specification gives firmware
-       the rule of at most ``JOB_SIZE - 1`` jobs posted.
    * - The HDR block has no layout, no proof of a routed netlist and no
        gate-level run yet. ``make pnr``, ``make equiv`` and ``make gate``
        take the BNN block's units only.

@@ -46,6 +46,16 @@ hang.
        15.7 ps in ``make synth`` (-2,893 ps in total).
      - Synthesis does not repair hold. Every unit's layout repairs it and
        meets hold at both corners (``make pnr``).
+   * - ``make synth`` misses the clock by 298.5 ps with wires estimated from
+       the area, at the scratchpad's tap table (``tap_off`` of
+       ``sqb_gather_taps``, from ``first_entry``), since the ring overfill
+       check changed the host port. The BNN block is not released on this
+       RTL.
+     - The scratchpad's sources did not change, and the RTL before the check
+       gives +87.5 ps in the same run. Synthesis of the whole block now builds
+       the tap offset, a subtract of the first entry, an add to the tap base
+       and a compare in one stage, as a ripple of full adders. The path must
+       be split in the RTL. The scratchpad's unit layout was not run again.
    * - The gate-level network test runs one small frame (24x16) on one seed,
        with zero-delay cell models.
      - A larger frame on the synthesized netlist takes hours in the

@@ -247,7 +247,7 @@ module sqb_enc_ctrl
         STATE_IDLE: begin
           if (ctl.abort) begin
             ctl.abort_done <= 1'b1;
-          end else if (ctl.enable && queue.valid) begin
+          end else if (ctl.enable && queue.valid && !ctl.abort_done) begin
             cfg <= queue.cfg;
             frame.start <= 1'b1;
             state <= STATE_RUN;
@@ -300,7 +300,9 @@ module sqb_enc_ctrl
   end
 
   // Take the frame from the queue in the cycle it starts
-  assign queue.pop = (state == STATE_IDLE) && !ctl.abort && ctl.enable && queue.valid;
+  // The host port empties the queue in the cycle after an abort completes, so take nothing then
+  assign queue.pop = (state == STATE_IDLE) && !ctl.abort && !ctl.abort_done && ctl.enable &&
+      queue.valid;
 
   // Settings and teardown to the units
   assign frame.cfg = cfg;

@@ -548,7 +548,9 @@ step then sends ``coeff_token``, the trailing one signs as one code, one
 level a cycle with the suffix length adapting after each level,
 ``total_zeros`` and one ``run_before`` a cycle. A block takes one scan cycle
 per nonzero level (one for an empty block), and the next block scans while
-the previous one is sent. A level of magnitude up to 2,063 is coded with
+the previous one is sent. The emit step reads each entry into registers a
+cycle before it is coded, so a block that is reached while its scan still
+runs sends its first code one cycle after the scan closes. A level of magnitude up to 2,063 is coded with
 ``level_prefix`` at most 15, and the checker asserts that every level that
 reaches the block coder is within that clamp.
 

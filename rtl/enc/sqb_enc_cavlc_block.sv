@@ -84,6 +84,10 @@ module sqb_enc_cavlc_block
   // Emit state
   emit_state_e emit_state;
   logic [POS_W-1:0] emit_index;
+  logic set_next;
+  logic [POS_W-1:0] index_next;
+  logic emit_primed;
+  logic [2:0] emit_signs;
   logic [2:0] suffix_length;
   logic [POS_W:0] zeros_left;
   summary_t emit_info;
@@ -223,11 +227,56 @@ module sqb_enc_cavlc_block
   end
 
   // Send the oldest full set
-  assign emit_info = info[emit_set];
-  assign emit_level_code = entries[emit_set][emit_index].level_code;
-  assign emit_magnitude = entries[emit_set][emit_index].magnitude;
-  assign emit_pos = entries[emit_set][emit_index].pos;
-  assign emit_next_pos = entries[emit_set][emit_index+POS_W'(1)].pos;
+  assign set_next = emit_block_done ? !emit_set : emit_set;
+
+  always_comb begin
+    index_next = emit_index;
+    if (emit_block_done) begin
+      index_next = '0;
+    end else if (emit_step) begin
+      unique case (emit_state)
+        EMIT_TOKEN: index_next = POS_W'(emit_info.ones);
+        EMIT_SIGNS: begin
+          if (COUNT_W'(emit_info.ones) == emit_info.total) begin
+            index_next = '0;
+          end
+        end
+        EMIT_LEVELS: begin
+          if (COUNT_W'(emit_index) + COUNT_W'(1) == emit_info.total) begin
+            index_next = '0;
+          end else begin
+            index_next = emit_index + POS_W'(1);
+          end
+        end
+        EMIT_ZEROS: index_next = '0;
+        EMIT_RUNS: index_next = emit_index + POS_W'(1);
+        default: index_next = emit_index;
+      endcase
+    end
+  end
+
+  // Read the entry of the next step into registers, so that no set select reaches the code
+  // tables. A set that is still scanning is read again a cycle after it fills, so its first
+  // code goes out one cycle later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      emit_primed <= 1'b0;
+    end else begin
+      emit_primed <= set_full[set_next];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    emit_info <= info[set_next];
+    emit_level_code <= entries[set_next][index_next].level_code;
+    emit_magnitude <= entries[set_next][index_next].magnitude;
+    emit_pos <= entries[set_next][index_next].pos;
+    emit_next_pos <= entries[set_next][index_next+POS_W'(1)].pos;
+    emit_signs <= {
+      entries[set_next][0].negative, entries[set_next][1].negative, entries[set_next][2].negative
+    };
+  end
+
   assign no_zeros = (emit_info.total == '0) || (emit_info.total == kind_coeffs(emit_info.kind));
 
   // coeff_token
@@ -246,11 +295,7 @@ module sqb_enc_cavlc_block
 
   // Trailing one signs, first scanned first
   always_comb begin
-    logic [2:0] signs;
-    signs = {
-      entries[emit_set][0].negative, entries[emit_set][1].negative, entries[emit_set][2].negative
-    };
-    sign_code.code = CODE_W'(signs >> (2'd3 - emit_info.ones));
+    sign_code.code = CODE_W'(emit_signs >> (2'd3 - emit_info.ones));
     sign_code.length = CODE_LEN_W'(emit_info.ones);
   end
 
@@ -328,7 +373,7 @@ module sqb_enc_cavlc_block
 
   // Step through the codes of the set
   always_comb begin
-    out_valid = set_full[emit_set];
+    out_valid = set_full[emit_set] && emit_primed;
     out_code = token_code;
     emit_block_done = 1'b0;
     unique case (emit_state)
@@ -369,10 +414,10 @@ module sqb_enc_cavlc_block
       suffix_length <= '0;
       zeros_left <= '0;
     end else if (emit_step) begin
+      emit_index <= index_next;
       if (emit_block_done) begin
         emit_state <= EMIT_TOKEN;
         emit_set   <= !emit_set;
-        emit_index <= '0;
       end else begin
         unique case (emit_state)
           EMIT_TOKEN: begin
@@ -384,30 +429,21 @@ module sqb_enc_cavlc_block
             end else begin
               emit_state <= EMIT_LEVELS;
             end
-            emit_index <= POS_W'(emit_info.ones);
           end
           EMIT_SIGNS: begin
             emit_state <= (COUNT_W'(emit_info.ones) == emit_info.total) ? EMIT_ZEROS : EMIT_LEVELS;
-            if (COUNT_W'(emit_info.ones) == emit_info.total) begin
-              emit_index <= '0;
-            end
           end
           EMIT_LEVELS: begin
             suffix_length <= suffix_next;
             if (COUNT_W'(emit_index) + COUNT_W'(1) == emit_info.total) begin
               emit_state <= EMIT_ZEROS;
-              emit_index <= '0;
-            end else begin
-              emit_index <= emit_index + POS_W'(1);
             end
           end
           EMIT_ZEROS: begin
             emit_state <= EMIT_RUNS;
-            emit_index <= '0;
           end
           EMIT_RUNS: begin
             zeros_left <= zeros_left - (POS_W + 1)'(run_value);
-            emit_index <= emit_index + POS_W'(1);
           end
           default: emit_state <= EMIT_TOKEN;
         endcase

@@ -169,6 +169,13 @@ class CavlcBench:
         await self.wait_taken(taken_before + len(mbs))
         for _ in range(8):
             await RisingEdge(self.dut.clk)
+
+        # Wait for the output to drain, which at a low ready rate can take longer than the cycles above
+        waited = 0
+        while int(self.dut.bits_valid.value):
+            await RisingEdge(self.dut.clk)
+            waited += 1
+            assert waited < TIMEOUT_CYCLES, "the output did not drain"
         got = "".join(self.text)[before:]
         want = expected_tokens(frame, mbs, columns, slice_rows)
         if got != want:

@@ -30,6 +30,10 @@ module sqb_enc_tq
   logic accept;
   logic [GROUPS-1:0] closed;
   logic [GROUPS-1:0] inject_pending;
+  logic [GROUPS-1:0] pending_next;
+  logic take_luma_dc;
+  logic take_chroma_dc;
+  logic take_port;
   logic [GROUP_COUNT_W-1:0] luma_count;
   logic [GROUP_COUNT_W-1:0] chroma_count;
   logic closes_luma;
@@ -59,7 +63,7 @@ module sqb_enc_tq
   logic signed [CHROMA_BLOCKS-1:0][DEQ_W-1:0] chroma_dc_value;
   logic inject;
   logic inject_group;
-  logic signed [15:0][FWD_W-1:0] inject_data;
+  logic signed [15:0][FWD_W-1:0] chroma_dc_block;
 
   // Forward transform and quantizer outputs
   logic fwd_valid;
@@ -67,6 +71,7 @@ module sqb_enc_tq
   tag_t fwd_tag;
   logic fwd_group;
   logic quant_valid;
+  logic quant_live;
   logic signed [15:0][LVL_W-1:0] quant_level;
   tag_t quant_tag;
 
@@ -112,6 +117,7 @@ module sqb_enc_tq
   logic [SHIFT_W-1:0] scale_shift_right;
   logic [SCALE_W-1:0] scale_addend;
   logic signed [15:0][SCALE_W-1:0] scale_product;
+  logic signed [15:0][SCALE_W-1:0] scale_choices[8];
   logic [SHIFT_W-1:0] shift_left_next;
   logic [SHIFT_W-1:0] shift_right_next;
   logic [SCALE_W-1:0] addend_next;
@@ -176,24 +182,21 @@ module sqb_enc_tq
   end
 
   // Pick a DC block ahead of the input, luma first
-  assign inject = |inject_pending;
-  assign inject_group = inject_pending[LUMA] ? 1'(LUMA) : 1'(CHROMA);
+  assign inject = take_luma_dc || take_chroma_dc;
+  assign inject_group = take_luma_dc ? 1'(LUMA) : 1'(CHROMA);
 
   // Take the chroma DC 2x2 transform on the way in
   always_comb begin
-    inject_data = luma_dc;
-    if (inject_group == 1'(CHROMA)) begin
-      inject_data = '0;
-      for (int component = 0; component < 2; component++) begin
-        inject_data[4*component] = chroma_dc[4*component] + chroma_dc[4*component+1] +
-            chroma_dc[4*component+2] + chroma_dc[4*component+3];
-        inject_data[4*component+1] = chroma_dc[4*component] - chroma_dc[4*component+1] +
-            chroma_dc[4*component+2] - chroma_dc[4*component+3];
-        inject_data[4*component+2] = chroma_dc[4*component] + chroma_dc[4*component+1] -
-            chroma_dc[4*component+2] - chroma_dc[4*component+3];
-        inject_data[4*component+3] = chroma_dc[4*component] - chroma_dc[4*component+1] -
-            chroma_dc[4*component+2] + chroma_dc[4*component+3];
-      end
+    chroma_dc_block = '0;
+    for (int component = 0; component < 2; component++) begin
+      chroma_dc_block[4*component] = chroma_dc[4*component] + chroma_dc[4*component+1] +
+          chroma_dc[4*component+2] + chroma_dc[4*component+3];
+      chroma_dc_block[4*component+1] = chroma_dc[4*component] - chroma_dc[4*component+1] +
+          chroma_dc[4*component+2] - chroma_dc[4*component+3];
+      chroma_dc_block[4*component+2] = chroma_dc[4*component] + chroma_dc[4*component+1] -
+          chroma_dc[4*component+2] - chroma_dc[4*component+3];
+      chroma_dc_block[4*component+3] = chroma_dc[4*component] - chroma_dc[4*component+1] -
+          chroma_dc[4*component+2] + chroma_dc[4*component+3];
     end
   end
 
@@ -206,10 +209,19 @@ module sqb_enc_tq
     end
   end
 
+  // Load the data as an AND-OR of one-hot sources, whose selects are decoded a cycle early, so
+  // that no chain of wide multiplexers follows the pending flags
+  always_ff @(posedge clk) begin
+    for (int position = 0; position < 16; position++) begin
+      input_data[position] <= ({FWD_W{take_luma_dc}} & luma_dc[position])
+          | ({FWD_W{take_chroma_dc}} & chroma_dc_block[position])
+          | ({FWD_W{take_port}} & FWD_W'($signed(tq.in_residual[position])));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (inject) begin
       input_mode <= (inject_group == 1'(LUMA)) ? CORE_HADAMARD : CORE_BYPASS;
-      input_data <= inject_data;
       input_qp <= '0;
       input_tag <= '0;
       input_tag.shape <= (inject_group == 1'(LUMA)) ? SHAPE_LUMA_DC : SHAPE_CHROMA_DC;
@@ -218,9 +230,6 @@ module sqb_enc_tq
       input_tag.qp_rem <= group_qp_rem[inject_group];
     end else begin
       input_mode <= CORE_TRANSFORM;
-      for (int position = 0; position < 16; position++) begin
-        input_data[position] <= FWD_W'($signed(tq.in_residual[position]));
-      end
       input_qp <= qp_effective;
       input_tag.shape <= in_group_valid ? SHAPE_AC : SHAPE_BLOCK;
       input_tag.intra <= in_intra;
@@ -273,16 +282,27 @@ module sqb_enc_tq
   end
 
   // Request the DC block once the group's last coefficient is in
+  always_comb begin
+    pending_next = inject_pending;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (inject && (inject_group == 1'(group))) pending_next[group] = 1'b0;
+    end
+    if (fwd_valid && (fwd_tag.shape == SHAPE_AC) && fwd_tag.closes_group) begin
+      pending_next[fwd_group] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       inject_pending <= '0;
+      take_luma_dc <= 1'b0;
+      take_chroma_dc <= 1'b0;
+      take_port <= 1'b1;
     end else begin
-      for (int group = 0; group < GROUPS; group++) begin
-        if (inject && (inject_group == 1'(group))) inject_pending[group] <= 1'b0;
-      end
-      if (fwd_valid && (fwd_tag.shape == SHAPE_AC) && fwd_tag.closes_group) begin
-        inject_pending[fwd_group] <= 1'b1;
-      end
+      inject_pending <= pending_next;
+      take_luma_dc <= pending_next[LUMA];
+      take_chroma_dc <= pending_next[CHROMA] && !pending_next[LUMA];
+      take_port <= (pending_next == '0);
     end
   end
 
@@ -293,6 +313,7 @@ module sqb_enc_tq
       .in_data  (fwd_data),
       .in_tag   (fwd_tag),
       .out_valid(quant_valid),
+      .out_live (quant_live),
       .out_level(quant_level),
       .out_tag  (quant_tag)
   );
@@ -387,7 +408,7 @@ module sqb_enc_tq
   end
 
   // Give live blocks the inverse path first and replay held blocks in the gaps
-  assign live = quant_valid && (quant_tag.shape != SHAPE_AC);
+  assign live = quant_live;
   assign replay = !live && hold_valid && dc_ready[hold_group];
   assign hold_pop = replay;
   assign inv_in_valid = live || replay;
@@ -499,9 +520,16 @@ module sqb_enc_tq
     scale_shift_left <= shift_left_next;
     scale_shift_right <= shift_right_next;
     scale_addend <= addend_next;
-    for (int position = 0; position < 16; position++) begin
-      scale_product[position] <=
-          SCALE_W'($signed(inv_data[position]) * $signed({1'b0, NORM[inv_tag.qp_rem][0], 4'b0000}));
+    scale_product <= scale_choices[inv_tag.qp_rem];
+  end
+
+  // Take the product for every level scale and choose by QP % 6 after the multiply
+  always_comb begin
+    for (int remainder = 0; remainder < 8; remainder++) begin
+      for (int position = 0; position < 16; position++) begin
+        scale_choices[remainder][position] =
+            SCALE_W'($signed(inv_data[position]) * $signed({1'b0, NORM[remainder][0], 4'b0000}));
+      end
     end
   end
 

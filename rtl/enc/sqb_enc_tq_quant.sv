@@ -10,6 +10,7 @@ module sqb_enc_tq_quant
     input logic signed [15:0][FWD_W-1:0] in_data,
     input tag_t in_tag,
     output logic out_valid,
+    output logic out_live,
     output logic signed [15:0][LVL_W-1:0] out_level,
     output tag_t out_tag
 );
@@ -104,11 +105,13 @@ module sqb_enc_tq_quant
       product_valid <= 1'b0;
       sum_valid <= 1'b0;
       out_valid <= 1'b0;
+      out_live  <= 1'b0;
     end else begin
       mag_valid <= in_valid;
       product_valid <= mag_valid;
       sum_valid <= product_valid;
       out_valid <= sum_valid;
+      out_live  <= sum_valid && (sum_tag.shape != SHAPE_AC);
     end
   end
 

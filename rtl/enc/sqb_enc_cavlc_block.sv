@@ -295,7 +295,7 @@ module sqb_enc_cavlc_block
 
   // Trailing one signs, first scanned first
   always_comb begin
-    sign_code.code = CODE_W'(emit_signs >> (2'd3 - emit_info.ones));
+    sign_code.code   = CODE_W'(emit_signs >> (2'd3 - emit_info.ones));
     sign_code.length = CODE_LEN_W'(emit_info.ones);
   end
 

@@ -105,13 +105,13 @@ module sqb_enc_tq_quant
       product_valid <= 1'b0;
       sum_valid <= 1'b0;
       out_valid <= 1'b0;
-      out_live  <= 1'b0;
+      out_live <= 1'b0;
     end else begin
       mag_valid <= in_valid;
       product_valid <= mag_valid;
       sum_valid <= product_valid;
       out_valid <= sum_valid;
-      out_live  <= sum_valid && (sum_tag.shape != SHAPE_AC);
+      out_live <= sum_valid && (sum_tag.shape != SHAPE_AC);
     end
   end
 

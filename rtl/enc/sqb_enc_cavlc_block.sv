@@ -84,8 +84,7 @@ module sqb_enc_cavlc_block
   // Emit state
   emit_state_e emit_state;
   logic [POS_W-1:0] emit_index;
-  logic set_next;
-  logic [POS_W-1:0] index_next;
+  logic [POS_W-1:0] index_step;
   logic emit_primed;
   logic [2:0] emit_signs;
   logic [2:0] suffix_length;
@@ -227,53 +226,49 @@ module sqb_enc_cavlc_block
   end
 
   // Send the oldest full set
-  assign set_next = emit_block_done ? !emit_set : emit_set;
-
   always_comb begin
-    index_next = emit_index;
-    if (emit_block_done) begin
-      index_next = '0;
-    end else if (emit_step) begin
+    index_step = emit_index;
+    if (emit_step) begin
       unique case (emit_state)
-        EMIT_TOKEN: index_next = POS_W'(emit_info.ones);
+        EMIT_TOKEN: index_step = POS_W'(emit_info.ones);
         EMIT_SIGNS: begin
           if (COUNT_W'(emit_info.ones) == emit_info.total) begin
-            index_next = '0;
+            index_step = '0;
           end
         end
         EMIT_LEVELS: begin
           if (COUNT_W'(emit_index) + COUNT_W'(1) == emit_info.total) begin
-            index_next = '0;
+            index_step = '0;
           end else begin
-            index_next = emit_index + POS_W'(1);
+            index_step = emit_index + POS_W'(1);
           end
         end
-        EMIT_ZEROS: index_next = '0;
-        EMIT_RUNS: index_next = emit_index + POS_W'(1);
-        default: index_next = emit_index;
+        EMIT_ZEROS: index_step = '0;
+        EMIT_RUNS: index_step = emit_index + POS_W'(1);
+        default: index_step = emit_index;
       endcase
     end
   end
 
-  // Read the entry of the next step into registers, so that no set select reaches the code
-  // tables. A set that is still scanning is read again a cycle after it fills, so its first
-  // code goes out one cycle later.
+  // Read the entry of the next step into registers, with the set taken from its register only.
+  // The end of a block therefore costs one idle cycle while the other set is read, and a set
+  // that is still scanning sends its first code one cycle after it fills.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       emit_primed <= 1'b0;
     end else begin
-      emit_primed <= set_full[set_next];
+      emit_primed <= set_full[emit_set] && !emit_block_done;
     end
   end
 
   always_ff @(posedge clk) begin
-    emit_info <= info[set_next];
-    emit_level_code <= entries[set_next][index_next].level_code;
-    emit_magnitude <= entries[set_next][index_next].magnitude;
-    emit_pos <= entries[set_next][index_next].pos;
-    emit_next_pos <= entries[set_next][index_next+POS_W'(1)].pos;
+    emit_info <= info[emit_set];
+    emit_level_code <= entries[emit_set][index_step].level_code;
+    emit_magnitude <= entries[emit_set][index_step].magnitude;
+    emit_pos <= entries[emit_set][index_step].pos;
+    emit_next_pos <= entries[emit_set][index_step+POS_W'(1)].pos;
     emit_signs <= {
-      entries[set_next][0].negative, entries[set_next][1].negative, entries[set_next][2].negative
+      entries[emit_set][0].negative, entries[emit_set][1].negative, entries[emit_set][2].negative
     };
   end
 
@@ -414,11 +409,12 @@ module sqb_enc_cavlc_block
       suffix_length <= '0;
       zeros_left <= '0;
     end else if (emit_step) begin
-      emit_index <= index_next;
       if (emit_block_done) begin
         emit_state <= EMIT_TOKEN;
         emit_set   <= !emit_set;
+        emit_index <= '0;
       end else begin
+        emit_index <= index_step;
         unique case (emit_state)
           EMIT_TOKEN: begin
             suffix_length <= ((emit_info.total > COUNT_W'(10)) && (emit_info.ones != 2'd3))

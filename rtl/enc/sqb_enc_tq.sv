@@ -72,6 +72,7 @@ module sqb_enc_tq
   logic fwd_group;
   logic quant_valid;
   logic quant_live;
+  scale_t quant_scale;
   logic signed [15:0][LVL_W-1:0] quant_level;
   tag_t quant_tag;
 
@@ -85,7 +86,9 @@ module sqb_enc_tq
   logic [HOLD_W-1:0] fifo_out;
   logic hold_pop;
   logic [HOLD_W-1:0] hold_out;
+  tag_t fifo_tag;
   tag_t hold_tag;
+  scale_t hold_scale;
   logic signed [15:0][LVL_W-1:0] hold_level;
   logic hold_group;
   logic [$clog2(HOLD_DEPTH + 1)-1:0] hold_count;
@@ -109,6 +112,7 @@ module sqb_enc_tq
   logic inv_valid;
   logic signed [15:0][INV_W-1:0] inv_data;
   tag_t inv_tag;
+  logic [NORM_W-1:0] inv_dc_scale;
 
   // DC scaling
   logic scale_valid;
@@ -117,7 +121,6 @@ module sqb_enc_tq
   logic [SHIFT_W-1:0] scale_shift_right;
   logic [SCALE_W-1:0] scale_addend;
   logic signed [15:0][SCALE_W-1:0] scale_product;
-  logic signed [15:0][SCALE_W-1:0] scale_choices[8];
   logic [SHIFT_W-1:0] shift_left_next;
   logic [SHIFT_W-1:0] shift_right_next;
   logic [SCALE_W-1:0] addend_next;
@@ -314,6 +317,7 @@ module sqb_enc_tq
       .in_tag   (fwd_tag),
       .out_valid(quant_valid),
       .out_live (quant_live),
+      .out_scale(quant_scale),
       .out_level(quant_level),
       .out_tag  (quant_tag)
   );
@@ -397,9 +401,12 @@ module sqb_enc_tq
 
   always_ff @(posedge clk) begin
     if (fifo_pop) begin
-      hold_out <= fifo_out;
+      hold_out   <= fifo_out;
+      hold_scale <= NORM[fifo_tag.qp_rem];
     end
   end
+
+  assign fifo_tag = tag_t'(fifo_out[HOLD_W-1-:$bits(tag_t)]);
 
   always_comb begin
     hold_tag   = tag_t'(hold_out[HOLD_W-1-:$bits(tag_t)]);
@@ -427,7 +434,7 @@ module sqb_enc_tq
       .in_dc    ('0),
       .in_shape (quant_tag.shape),
       .in_qp_div(quant_tag.qp_div),
-      .in_qp_rem(quant_tag.qp_rem),
+      .in_scale (quant_scale),
       .out_mode (live_mode),
       .out_data (live_coef)
   );
@@ -437,7 +444,7 @@ module sqb_enc_tq
       .in_dc    (hold_dc),
       .in_shape (hold_tag.shape),
       .in_qp_div(hold_tag.qp_div),
-      .in_qp_rem(hold_tag.qp_rem),
+      .in_scale (hold_scale),
       .out_mode (hold_mode),
       .out_data (hold_coef)
   );
@@ -447,15 +454,16 @@ module sqb_enc_tq
   assign inv_in_tag  = live ? quant_tag : hold_tag;
 
   sqb_enc_tq_inv u_inv (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (inv_in_valid),
-      .in_mode  (inv_in_mode),
-      .in_data  (inv_in_coef),
-      .in_tag   (inv_in_tag),
-      .out_valid(inv_valid),
-      .out_data (inv_data),
-      .out_tag  (inv_tag)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (inv_in_valid),
+      .in_mode     (inv_in_mode),
+      .in_data     (inv_in_coef),
+      .in_tag      (inv_in_tag),
+      .out_valid   (inv_valid),
+      .out_data    (inv_data),
+      .out_tag     (inv_tag),
+      .out_dc_scale(inv_dc_scale)
   );
 
   // Round, add the prediction and clip
@@ -520,16 +528,9 @@ module sqb_enc_tq
     scale_shift_left <= shift_left_next;
     scale_shift_right <= shift_right_next;
     scale_addend <= addend_next;
-    scale_product <= scale_choices[inv_tag.qp_rem];
-  end
-
-  // Take the product for every level scale and choose by QP % 6 after the multiply
-  always_comb begin
-    for (int remainder = 0; remainder < 8; remainder++) begin
-      for (int position = 0; position < 16; position++) begin
-        scale_choices[remainder][position] =
-            SCALE_W'($signed(inv_data[position]) * $signed({1'b0, NORM[remainder][0], 4'b0000}));
-      end
+    for (int position = 0; position < 16; position++) begin
+      scale_product[position] <=
+          SCALE_W'($signed(inv_data[position]) * $signed({1'b0, inv_dc_scale, 4'b0000}));
     end
   end
 
@@ -556,8 +557,11 @@ module sqb_enc_tq
   end
 
   // Leave the FIFO's ready and count unread. A closed group takes no blocks, so the FIFO never
-  // fills, and the checker asserts it.
-  assign unused_state = ^{hold_in_ready, hold_count, inv_tag.intra, inv_tag.closes_group};
+  // fills, and the checker asserts it. Of the FIFO's head tag only the QP remainder is read here,
+  // because the hold register carries the whole tag.
+  assign unused_state = ^{
+    hold_in_ready, hold_count, fifo_tag, inv_tag.intra, inv_tag.closes_group, inv_tag.qp_rem
+  };
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -7,7 +7,7 @@ module sqb_enc_tq_deq
     input logic signed [DEQ_W-1:0] in_dc,
     input shape_e in_shape,
     input logic [QDIV_W-1:0] in_qp_div,
-    input logic [QREM_W-1:0] in_qp_rem,
+    input scale_t in_scale,
     output core_mode_e out_mode,
     output logic signed [15:0][INV_W-1:0] out_data
 );
@@ -43,17 +43,11 @@ module sqb_enc_tq_deq
         end
       end
       default: begin
-        // Multiply by every scale of the position and choose by QP % 6 afterwards, so that the
-        // table lookup is kept off the multiplier
         for (int position = 0; position < 16; position++) begin
           logic signed [PRODUCT_W-1:0] product;
-          logic signed [PRODUCT_W-1:0] products[8];
           logic signed [DEQ_W-1:0] scaled;
-          for (int remainder = 0; remainder < 8; remainder++) begin
-            products[remainder] = $signed(in_level[position]) *
-                $signed({1'b0, NORM[remainder][position_class(position[2], position[0])]});
-          end
-          product = products[in_qp_rem];
+          product = $signed(in_level[position]) *
+              $signed({1'b0, in_scale[position_class(position[2], position[0])]});
           scaled = DEQ_W'(SHIFTED_W'(product) <<< in_qp_div);
           out_data[position] = INV_W'(scaled);
         end

@@ -14,6 +14,7 @@ package sqb_enc_tq_pkg;
   localparam int unsigned SCALE_W = 27;
   localparam int unsigned QDIV_W = 4;
   localparam int unsigned QREM_W = 3;
+  localparam int unsigned NORM_W = 5;
   localparam int unsigned BLOCK_W = 5;
   localparam int unsigned LUMA_BLOCKS = 16;
   localparam int unsigned CHROMA_BLOCKS = 8;
@@ -80,7 +81,9 @@ package sqb_enc_tq_pkg;
   };
 
   // Dequantization scale by QP % 6 and position class (ITU-T H.264, 8.5.9)
-  localparam logic [2:0][4:0] NORM[8] = '{
+  typedef logic [2:0][NORM_W-1:0] scale_t;
+
+  localparam scale_t NORM[8] = '{
       '{5'd13, 5'd16, 5'd10},
       '{5'd14, 5'd18, 5'd11},
       '{5'd16, 5'd20, 5'd13},

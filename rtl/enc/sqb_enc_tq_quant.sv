@@ -11,6 +11,7 @@ module sqb_enc_tq_quant
     input tag_t in_tag,
     output logic out_valid,
     output logic out_live,
+    output scale_t out_scale,
     output logic signed [15:0][LVL_W-1:0] out_level,
     output tag_t out_tag
 );
@@ -161,6 +162,7 @@ module sqb_enc_tq_quant
 
   always_ff @(posedge clk) begin
     out_tag <= sum_tag;
+    out_scale <= NORM[sum_tag.qp_rem];
     out_level <= level_next;
   end
 endmodule

@@ -549,8 +549,10 @@ level a cycle with the suffix length adapting after each level,
 ``total_zeros`` and one ``run_before`` a cycle. A block takes one scan cycle
 per nonzero level (one for an empty block), and the next block scans while
 the previous one is sent. The emit step reads each entry into registers a
-cycle before it is coded, so a block that is reached while its scan still
-runs sends its first code one cycle after the scan closes. A level of magnitude up to 2,063 is coded with
+cycle before it is coded, with the entry set taken from its own register.
+The step therefore idles for one cycle between two blocks, and a block whose
+scan still runs when it is reached sends its first code one cycle after the
+scan closes. A level of magnitude up to 2,063 is coded with
 ``level_prefix`` at most 15, and the checker asserts that every level that
 reaches the block coder is within that clamp.
 

@@ -74,6 +74,10 @@ module sqb_enc_cavlc_block
   logic [MAG_W-1:0] next_magnitude;
   logic next_is_one;
   logic [CODE_NUM_W-1:0] next_code;
+  logic [15:0][MAG_W-1:0] position_magnitude;
+  logic [15:0] position_one;
+  logic [15:0][CODE_NUM_W-1:0] position_code;
+  logic [15:0][CODE_NUM_W-1:0] position_code_less;
 
   // Two entry sets, so one block scans while the one before it is sent
   entry_t entries[2][16];
@@ -136,17 +140,26 @@ module sqb_enc_cavlc_block
     end
   end
 
-  assign next_level = $signed(scan_levels[next_pos]);
-  assign next_magnitude = next_level[LEVEL_W-1] ? MAG_W'(-next_level) : MAG_W'(next_level);
-  assign next_is_one = (next_magnitude == MAG_W'(1));
-
-  // Form the level code, less 2 for the first level after fewer than three trailing ones
+  // Form the magnitude and both level codes at every position, so that the pick only selects.
+  // The code is less 2 for the first level after fewer than three trailing ones.
   always_comb begin
-    next_code = {next_magnitude, 1'b0} - (next_level[LEVEL_W-1] ? CODE_NUM_W'(1) : CODE_NUM_W'(2));
-    if (scan_ones_open && !next_is_one && (scan_count < COUNT_W'(3))) begin
-      next_code = next_code - CODE_NUM_W'(2);
+    for (int p = 0; p < 16; p++) begin
+      logic signed [LEVEL_W-1:0] level;
+      level = $signed(scan_levels[p]);
+      position_magnitude[p] = level[LEVEL_W-1] ? MAG_W'(-level) : MAG_W'(level);
+      position_one[p] = (position_magnitude[p] == MAG_W'(1));
+      position_code[p] = {position_magnitude[p], 1'b0}
+          - (level[LEVEL_W-1] ? CODE_NUM_W'(1) : CODE_NUM_W'(2));
+      position_code_less[p] = {position_magnitude[p], 1'b0}
+          - (level[LEVEL_W-1] ? CODE_NUM_W'(3) : CODE_NUM_W'(4));
     end
   end
+
+  assign next_level = $signed(scan_levels[next_pos]);
+  assign next_magnitude = position_magnitude[next_pos];
+  assign next_is_one = position_one[next_pos];
+  assign next_code = (scan_ones_open && !next_is_one && (scan_count < COUNT_W'(3)))
+      ? position_code_less[next_pos] : position_code[next_pos];
 
   assign scan_done = scan_busy && ((scan_mask == '0) || (scan_mask == (16'(1) << next_pos)))
       && !set_full[scan_set];

@@ -112,7 +112,6 @@ module sqb_enc_tq
   logic inv_valid;
   logic signed [15:0][INV_W-1:0] inv_data;
   tag_t inv_tag;
-  logic [NORM_W-1:0] inv_dc_scale;
 
   // DC scaling
   logic scale_valid;
@@ -121,6 +120,7 @@ module sqb_enc_tq
   logic [SHIFT_W-1:0] scale_shift_right;
   logic [SCALE_W-1:0] scale_addend;
   logic signed [15:0][SCALE_W-1:0] scale_product;
+  logic signed [15:0][SCALE_W-1:0] scale_choices[8];
   logic [SHIFT_W-1:0] shift_left_next;
   logic [SHIFT_W-1:0] shift_right_next;
   logic [SCALE_W-1:0] addend_next;
@@ -454,16 +454,15 @@ module sqb_enc_tq
   assign inv_in_tag  = live ? quant_tag : hold_tag;
 
   sqb_enc_tq_inv u_inv (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (inv_in_valid),
-      .in_mode     (inv_in_mode),
-      .in_data     (inv_in_coef),
-      .in_tag      (inv_in_tag),
-      .out_valid   (inv_valid),
-      .out_data    (inv_data),
-      .out_tag     (inv_tag),
-      .out_dc_scale(inv_dc_scale)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (inv_in_valid),
+      .in_mode  (inv_in_mode),
+      .in_data  (inv_in_coef),
+      .in_tag   (inv_in_tag),
+      .out_valid(inv_valid),
+      .out_data (inv_data),
+      .out_tag  (inv_tag)
   );
 
   // Round, add the prediction and clip
@@ -528,9 +527,16 @@ module sqb_enc_tq
     scale_shift_left <= shift_left_next;
     scale_shift_right <= shift_right_next;
     scale_addend <= addend_next;
-    for (int position = 0; position < 16; position++) begin
-      scale_product[position] <=
-          SCALE_W'($signed(inv_data[position]) * $signed({1'b0, inv_dc_scale, 4'b0000}));
+    scale_product <= scale_choices[inv_tag.qp_rem];
+  end
+
+  // Take the product for every level scale and choose by QP % 6 after the multiply
+  always_comb begin
+    for (int remainder = 0; remainder < 8; remainder++) begin
+      for (int position = 0; position < 16; position++) begin
+        scale_choices[remainder][position] =
+            SCALE_W'($signed(inv_data[position]) * $signed({1'b0, NORM[remainder][0], 4'b0000}));
+      end
     end
   end
 
@@ -559,9 +565,7 @@ module sqb_enc_tq
   // Leave the FIFO's ready and count unread. A closed group takes no blocks, so the FIFO never
   // fills, and the checker asserts it. Of the FIFO's head tag only the QP remainder is read here,
   // because the hold register carries the whole tag.
-  assign unused_state = ^{
-    hold_in_ready, hold_count, fifo_tag, inv_tag.intra, inv_tag.closes_group, inv_tag.qp_rem
-  };
+  assign unused_state = ^{hold_in_ready, hold_count, fifo_tag, inv_tag.intra, inv_tag.closes_group};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -11,8 +11,7 @@ module sqb_enc_tq_inv
     input tag_t in_tag,
     output logic out_valid,
     output logic signed [15:0][INV_W-1:0] out_data,
-    output tag_t out_tag,
-    output logic [NORM_W-1:0] out_dc_scale
+    output tag_t out_tag
 );
   typedef logic signed [3:0][INV_W-1:0] vector_t;
 
@@ -124,6 +123,5 @@ module sqb_enc_tq_inv
   always_ff @(posedge clk) begin
     out_data <= column_next;
     out_tag <= row_tag;
-    out_dc_scale <= NORM[row_tag.qp_rem][0];
   end
 endmodule

@@ -401,7 +401,10 @@ shift. The scaled DC values release the held blocks of their group, which
 enter the inverse path in every cycle that carries no live block. A live
 block (``TQ_I4``, ``TQ_INTER_LUMA`` or a DC block) never waits, which keeps
 the I4x4 latency fixed. Both candidates are dequantized before the choice
-between them, to keep that choice off the multiply.
+between them, to keep that choice off the multiply. Their level scales come
+from registers that are loaded with the block (in the quantizer's output
+stage and beside the hold register), so no table lookup sits ahead of the
+multipliers.
 
 A group closes when its last block is taken and opens again when its last
 held block leaves the FIFO. While it is closed, ``in_ready`` refuses a block

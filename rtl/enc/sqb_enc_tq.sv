@@ -47,6 +47,7 @@ module sqb_enc_tq
   // Input register
   logic input_valid;
   core_mode_e input_mode;
+  logic input_hadamard;
   logic signed [15:0][FWD_W-1:0] input_data;
   tag_t input_tag;
   logic [QP_W-1:0] input_qp;
@@ -225,6 +226,7 @@ module sqb_enc_tq
   always_ff @(posedge clk) begin
     if (inject) begin
       input_mode <= (inject_group == 1'(LUMA)) ? CORE_HADAMARD : CORE_BYPASS;
+      input_hadamard <= (inject_group == 1'(LUMA));
       input_qp <= '0;
       input_tag <= '0;
       input_tag.shape <= (inject_group == 1'(LUMA)) ? SHAPE_LUMA_DC : SHAPE_CHROMA_DC;
@@ -233,6 +235,7 @@ module sqb_enc_tq
       input_tag.qp_rem <= group_qp_rem[inject_group];
     end else begin
       input_mode <= CORE_TRANSFORM;
+      input_hadamard <= 1'b0;
       input_qp <= qp_effective;
       input_tag.shape <= in_group_valid ? SHAPE_AC : SHAPE_BLOCK;
       input_tag.intra <= in_intra;
@@ -255,15 +258,16 @@ module sqb_enc_tq
   end
 
   sqb_enc_tq_fwd u_fwd (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (input_valid),
-      .in_mode  (input_mode),
-      .in_data  (input_data),
-      .in_tag   (input_tag_full),
-      .out_valid(fwd_valid),
-      .out_data (fwd_data),
-      .out_tag  (fwd_tag)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (input_valid),
+      .in_mode    (input_mode),
+      .in_hadamard(input_hadamard),
+      .in_data    (input_data),
+      .in_tag     (input_tag_full),
+      .out_valid  (fwd_valid),
+      .out_data   (fwd_data),
+      .out_tag    (fwd_tag)
   );
 
   // Collect the DC coefficients of each group

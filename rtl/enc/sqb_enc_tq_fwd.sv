@@ -7,6 +7,7 @@ module sqb_enc_tq_fwd
     input logic rst_n,
     input logic in_valid,
     input core_mode_e in_mode,
+    input logic in_hadamard,
     input logic signed [15:0][FWD_W-1:0] in_data,
     input tag_t in_tag,
     output logic out_valid,
@@ -17,13 +18,16 @@ module sqb_enc_tq_fwd
 
   logic row_valid;
   core_mode_e row_mode;
+  logic row_hadamard;
   logic signed [15:0][FWD_W-1:0] row_data;
   tag_t row_tag;
   logic signed [15:0][FWD_W-1:0] row_next;
   logic signed [15:0][FWD_W-1:0] column_next;
 
-  // One 4-point butterfly: the integer transform, the Hadamard or a pass
-  function automatic vector_t butterfly(vector_t x, core_mode_e mode);
+  // One 4-point butterfly: the integer transform, the Hadamard or a pass. The Hadamard choice
+  // comes as its own registered flag rather than decoded from the mode, because it steers the
+  // operands of every odd adder.
+  function automatic vector_t butterfly(vector_t x, core_mode_e mode, logic hadamard);
     logic signed [FWD_W-1:0] sum_outer;
     logic signed [FWD_W-1:0] sum_inner;
     logic signed [FWD_W-1:0] diff_outer;
@@ -35,7 +39,7 @@ module sqb_enc_tq_fwd
     diff_inner = x[1] - x[2];
     y[0] = sum_outer + sum_inner;
     y[2] = sum_outer - sum_inner;
-    if (mode == CORE_HADAMARD) begin
+    if (hadamard) begin
       y[1] = diff_outer + diff_inner;
       y[3] = diff_outer - diff_inner;
     end else begin
@@ -52,7 +56,7 @@ module sqb_enc_tq_fwd
       vector_t line;
       vector_t result;
       for (int column = 0; column < 4; column++) line[column] = in_data[4*row+column];
-      result = butterfly(line, in_mode);
+      result = butterfly(line, in_mode, in_hadamard);
       for (int column = 0; column < 4; column++) row_next[4*row+column] = result[column];
     end
   end
@@ -67,6 +71,7 @@ module sqb_enc_tq_fwd
 
   always_ff @(posedge clk) begin
     row_mode <= in_mode;
+    row_hadamard <= in_hadamard;
     row_data <= row_next;
     row_tag <= in_tag;
   end
@@ -77,7 +82,7 @@ module sqb_enc_tq_fwd
       vector_t line;
       vector_t result;
       for (int row = 0; row < 4; row++) line[row] = row_data[4*row+column];
-      result = butterfly(line, row_mode);
+      result = butterfly(line, row_mode, row_hadamard);
       for (int row = 0; row < 4; row++) column_next[4*row+column] = result[row];
     end
   end

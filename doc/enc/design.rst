@@ -404,7 +404,10 @@ shift. The scaled DC values release the held blocks of their group, which
 enter the inverse path in every cycle that carries no live block. A live
 block (``TQ_I4``, ``TQ_INTER_LUMA`` or a DC block) never waits, which keeps
 the I4x4 latency fixed. Both candidates are dequantized before the choice
-between them, to keep that choice off the multiply.
+between them, to keep that choice off the multiply. Their level scales come
+from registers that are loaded with the block (in the quantizer's output
+stage and beside the hold register), so no table lookup sits ahead of the
+multipliers.
 
 A group closes when its last block is taken and opens again when its last
 held block leaves the FIFO. While it is closed, ``in_ready`` refuses a block
@@ -551,7 +554,11 @@ step then sends ``coeff_token``, the trailing one signs as one code, one
 level a cycle with the suffix length adapting after each level,
 ``total_zeros`` and one ``run_before`` a cycle. A block takes one scan cycle
 per nonzero level (one for an empty block), and the next block scans while
-the previous one is sent. A level of magnitude up to 2,063 is coded with
+the previous one is sent. The emit step reads each entry into registers a
+cycle before it is coded, with the entry set taken from its own register.
+The step therefore idles for one cycle between two blocks, and a block whose
+scan still runs when it is reached sends its first code one cycle after the
+scan closes. A level of magnitude up to 2,063 is coded with
 ``level_prefix`` at most 15, and the checker asserts that every level that
 reaches the block coder is within that clamp.
 

@@ -74,6 +74,10 @@ module sqb_enc_cavlc_block
   logic [MAG_W-1:0] next_magnitude;
   logic next_is_one;
   logic [CODE_NUM_W-1:0] next_code;
+  logic [15:0][MAG_W-1:0] position_magnitude;
+  logic [15:0] position_one;
+  logic [15:0][CODE_NUM_W-1:0] position_code;
+  logic [15:0][CODE_NUM_W-1:0] position_code_less;
 
   // Two entry sets, so one block scans while the one before it is sent
   entry_t entries[2][16];
@@ -84,6 +88,9 @@ module sqb_enc_cavlc_block
   // Emit state
   emit_state_e emit_state;
   logic [POS_W-1:0] emit_index;
+  logic [POS_W-1:0] index_step;
+  logic emit_primed;
+  logic [2:0] emit_signs;
   logic [2:0] suffix_length;
   logic [POS_W:0] zeros_left;
   summary_t emit_info;
@@ -133,17 +140,26 @@ module sqb_enc_cavlc_block
     end
   end
 
-  assign next_level = $signed(scan_levels[next_pos]);
-  assign next_magnitude = next_level[LEVEL_W-1] ? MAG_W'(-next_level) : MAG_W'(next_level);
-  assign next_is_one = (next_magnitude == MAG_W'(1));
-
-  // Form the level code, less 2 for the first level after fewer than three trailing ones
+  // Form the magnitude and both level codes at every position, so that the pick only selects.
+  // The code is less 2 for the first level after fewer than three trailing ones.
   always_comb begin
-    next_code = {next_magnitude, 1'b0} - (next_level[LEVEL_W-1] ? CODE_NUM_W'(1) : CODE_NUM_W'(2));
-    if (scan_ones_open && !next_is_one && (scan_count < COUNT_W'(3))) begin
-      next_code = next_code - CODE_NUM_W'(2);
+    for (int p = 0; p < 16; p++) begin
+      logic signed [LEVEL_W-1:0] level;
+      level = $signed(scan_levels[p]);
+      position_magnitude[p] = level[LEVEL_W-1] ? MAG_W'(-level) : MAG_W'(level);
+      position_one[p] = (position_magnitude[p] == MAG_W'(1));
+      position_code[p] = {position_magnitude[p], 1'b0}
+          - (level[LEVEL_W-1] ? CODE_NUM_W'(1) : CODE_NUM_W'(2));
+      position_code_less[p] = {position_magnitude[p], 1'b0}
+          - (level[LEVEL_W-1] ? CODE_NUM_W'(3) : CODE_NUM_W'(4));
     end
   end
+
+  assign next_level = $signed(scan_levels[next_pos]);
+  assign next_magnitude = position_magnitude[next_pos];
+  assign next_is_one = position_one[next_pos];
+  assign next_code = (scan_ones_open && !next_is_one && (scan_count < COUNT_W'(3)))
+      ? position_code_less[next_pos] : position_code[next_pos];
 
   assign scan_done = scan_busy && ((scan_mask == '0) || (scan_mask == (16'(1) << next_pos)))
       && !set_full[scan_set];
@@ -223,11 +239,52 @@ module sqb_enc_cavlc_block
   end
 
   // Send the oldest full set
-  assign emit_info = info[emit_set];
-  assign emit_level_code = entries[emit_set][emit_index].level_code;
-  assign emit_magnitude = entries[emit_set][emit_index].magnitude;
-  assign emit_pos = entries[emit_set][emit_index].pos;
-  assign emit_next_pos = entries[emit_set][emit_index+POS_W'(1)].pos;
+  always_comb begin
+    index_step = emit_index;
+    if (emit_step) begin
+      unique case (emit_state)
+        EMIT_TOKEN: index_step = POS_W'(emit_info.ones);
+        EMIT_SIGNS: begin
+          if (COUNT_W'(emit_info.ones) == emit_info.total) begin
+            index_step = '0;
+          end
+        end
+        EMIT_LEVELS: begin
+          if (COUNT_W'(emit_index) + COUNT_W'(1) == emit_info.total) begin
+            index_step = '0;
+          end else begin
+            index_step = emit_index + POS_W'(1);
+          end
+        end
+        EMIT_ZEROS: index_step = '0;
+        EMIT_RUNS: index_step = emit_index + POS_W'(1);
+        default: index_step = emit_index;
+      endcase
+    end
+  end
+
+  // Read the entry of the next step into registers, with the set taken from its register only.
+  // The end of a block therefore costs one idle cycle while the other set is read, and a set
+  // that is still scanning sends its first code one cycle after it fills.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      emit_primed <= 1'b0;
+    end else begin
+      emit_primed <= set_full[emit_set] && !emit_block_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    emit_info <= info[emit_set];
+    emit_level_code <= entries[emit_set][index_step].level_code;
+    emit_magnitude <= entries[emit_set][index_step].magnitude;
+    emit_pos <= entries[emit_set][index_step].pos;
+    emit_next_pos <= entries[emit_set][index_step+POS_W'(1)].pos;
+    emit_signs <= {
+      entries[emit_set][0].negative, entries[emit_set][1].negative, entries[emit_set][2].negative
+    };
+  end
+
   assign no_zeros = (emit_info.total == '0) || (emit_info.total == kind_coeffs(emit_info.kind));
 
   // coeff_token
@@ -246,11 +303,7 @@ module sqb_enc_cavlc_block
 
   // Trailing one signs, first scanned first
   always_comb begin
-    logic [2:0] signs;
-    signs = {
-      entries[emit_set][0].negative, entries[emit_set][1].negative, entries[emit_set][2].negative
-    };
-    sign_code.code = CODE_W'(signs >> (2'd3 - emit_info.ones));
+    sign_code.code   = CODE_W'(emit_signs >> (2'd3 - emit_info.ones));
     sign_code.length = CODE_LEN_W'(emit_info.ones);
   end
 
@@ -328,7 +381,7 @@ module sqb_enc_cavlc_block
 
   // Step through the codes of the set
   always_comb begin
-    out_valid = set_full[emit_set];
+    out_valid = set_full[emit_set] && emit_primed;
     out_code = token_code;
     emit_block_done = 1'b0;
     unique case (emit_state)
@@ -374,6 +427,7 @@ module sqb_enc_cavlc_block
         emit_set   <= !emit_set;
         emit_index <= '0;
       end else begin
+        emit_index <= index_step;
         unique case (emit_state)
           EMIT_TOKEN: begin
             suffix_length <= ((emit_info.total > COUNT_W'(10)) && (emit_info.ones != 2'd3))
@@ -384,30 +438,21 @@ module sqb_enc_cavlc_block
             end else begin
               emit_state <= EMIT_LEVELS;
             end
-            emit_index <= POS_W'(emit_info.ones);
           end
           EMIT_SIGNS: begin
             emit_state <= (COUNT_W'(emit_info.ones) == emit_info.total) ? EMIT_ZEROS : EMIT_LEVELS;
-            if (COUNT_W'(emit_info.ones) == emit_info.total) begin
-              emit_index <= '0;
-            end
           end
           EMIT_LEVELS: begin
             suffix_length <= suffix_next;
             if (COUNT_W'(emit_index) + COUNT_W'(1) == emit_info.total) begin
               emit_state <= EMIT_ZEROS;
-              emit_index <= '0;
-            end else begin
-              emit_index <= emit_index + POS_W'(1);
             end
           end
           EMIT_ZEROS: begin
             emit_state <= EMIT_RUNS;
-            emit_index <= '0;
           end
           EMIT_RUNS: begin
             zeros_left <= zeros_left - (POS_W + 1)'(run_value);
-            emit_index <= emit_index + POS_W'(1);
           end
           default: emit_state <= EMIT_TOKEN;
         endcase

@@ -7,7 +7,7 @@ module sqb_enc_tq_deq
     input logic signed [DEQ_W-1:0] in_dc,
     input shape_e in_shape,
     input logic [QDIV_W-1:0] in_qp_div,
-    input logic [QREM_W-1:0] in_qp_rem,
+    input scale_t in_scale,
     output core_mode_e out_mode,
     output logic signed [15:0][INV_W-1:0] out_data
 );
@@ -47,7 +47,7 @@ module sqb_enc_tq_deq
           logic signed [PRODUCT_W-1:0] product;
           logic signed [DEQ_W-1:0] scaled;
           product = $signed(in_level[position]) *
-              $signed({1'b0, NORM[in_qp_rem][position_class(position[2], position[0])]});
+              $signed({1'b0, in_scale[position_class(position[2], position[0])]});
           scaled = DEQ_W'(SHIFTED_W'(product) <<< in_qp_div);
           out_data[position] = INV_W'(scaled);
         end

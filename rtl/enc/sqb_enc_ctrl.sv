@@ -192,7 +192,8 @@ module sqb_enc_ctrl
   end
 
   // First error of the frame, read before write before overflow
-  assign error_in = err_rd.error || err_wr.error || out.overflow;
+  // The units clear their flags in the frame's start cycle, so a flag still set then is the last frame's
+  assign error_in = !frame.start && (err_rd.error || err_wr.error || out.overflow);
 
   always_comb begin
     error_stream = STREAM_OUT;

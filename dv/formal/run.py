@@ -15,6 +15,8 @@ ROOT = HERE.parent.parent
 BUILD = ROOT / "build" / "formal"
 HDR_HERE = ROOT / "dv" / "tests" / "hdr" / "formal"
 HDR_BUILD = ROOT / "build" / "formal_hdr"
+ENC_HERE = ROOT / "dv" / "tests" / "enc" / "formal"
+ENC_BUILD = ROOT / "build" / "formal_enc"
 
 # Proof file, task, and what a pass means
 PROOFS = [
@@ -29,6 +31,9 @@ PROOFS = [
 HDR_PROOFS = [
     ("sqb_hdr_ctrl.sby", "order", "proved"),
     ("sqb_hdr_ctrl.sby", "cover", "covered"),
+    ("sqb_hdr_order.sby", "reads", "proved"),
+    ("sqb_hdr_order.sby", "writes", "proved"),
+    ("sqb_hdr_order.sby", "cover", "covered"),
     ("sqb_hdr_dma_wr.sby", "bursts", "proved"),
     ("sqb_hdr_dma_wr.sby", "frame", "proved"),
     ("sqb_hdr_dma_wr.sby", "cover", "covered"),
@@ -43,10 +48,19 @@ HDR_PROOFS = [
     ("sqb_hdr_stats_read.sby", "cover", "covered"),
 ]
 
+ENC_PROOFS = [
+    ("sqb_enc_stream.sby", "bytes", "proved"),
+    ("sqb_enc_stream.sby", "cover", "covered"),
+    ("sqb_enc_cavlc.sby", "once", "proved"),
+    ("sqb_enc_cavlc.sby", "order_bmc", "bounded"),
+    ("sqb_enc_cavlc.sby", "cover", "covered"),
+]
+
 # Proof folder, build folder and proofs of each block
 BLOCKS = {
     "bnn": (HERE, BUILD, PROOFS),
     "hdr": (HDR_HERE, HDR_BUILD, HDR_PROOFS),
+    "enc": (ENC_HERE, ENC_BUILD, ENC_PROOFS),
 }
 
 

@@ -223,7 +223,7 @@ class EncBench(AxilPort):
             self.log.info("cycle %d: %d read and %d write bursts, %d reads outstanding", self.cycle,
                           len(self.dram.reads), len(self.dram.writes), self.reads_outstanding())
 
-    async def start(self, interrupts=H.INT_ALL, watchdog=None, enable=True, progress=50_000):
+    async def start(self, interrupts=H.INT_ALL, watchdog=None, enable=True, progress=20_000):
         if watchdog is not None:
             self.watchdog(watchdog)
         if progress:

@@ -10,7 +10,7 @@ from .frames import (Allocator, check_decoded, check_frame, check_reads, check_w
 from .regs import REASONS, H
 
 
-async def open_bench(dut, seed, watchdog=2_000_000, **options):
+async def open_bench(dut, seed, watchdog=300_000, **options):
     """Reset the block, enable it and give the test its random generator and allocator"""
     bench = EncBench(dut, seed=seed, **options)
     await bench.start(watchdog=watchdog)
@@ -92,9 +92,21 @@ def verify(bench, jobs, decode=True, every_job=None):
     problems += [f"AXI: {text}" for text in bench.dram.violations[:4]]
     for line in problems:
         bench.log.error("%s", line)
+    if problems:
+        describe_memory(bench, jobs)
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
     for job in jobs:
         bench.log.info("%s matches the model", describe(job))
+
+
+def describe_memory(bench, jobs):
+    """Log each frame's buffers and the write bursts in its stream buffer"""
+    for job in jobs:
+        bench.log.info("%s: SRC 0x%08x, REC 0x%08x/0x%08x stride %d, OUT 0x%08x size %d", describe(job),
+                       job.src.luma, job.rec.luma, job.rec.chroma, job.rec.stride, job.out_base, job.out_size)
+        bursts = [(hex(b.address), b.beats, b.resp, b.cycle) for b in bench.dram.writes
+                  if job.out_base <= b.address < job.out_base + job.out_size]
+        bench.log.info("  stream bursts (address, beats, resp, cycle): %s", bursts[:8])
 
 
 async def code_on(bench, allocator, specs, first_id=1, decode=True):

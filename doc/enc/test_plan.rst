@@ -79,7 +79,7 @@ Frames
      - ``test_frames.test_idr_p_i_p``
    * - The smallest frame, 16x16
      - ``test_frames.test_smallest_frame``
-   * - I16x16 modes, I4x4 and three or more chroma modes, with
+   * - Every I16x16 and chroma intra mode, and I4x4, with
        ``MODE_ENABLE`` intra settings
      - ``test_frames.test_intra_modes``
    * - The last MB column with an intra neighbour D (design review ENC-3)

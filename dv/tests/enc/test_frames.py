@@ -56,7 +56,7 @@ async def test_smallest_frame(dut):
 
 @cocotb.test()
 async def test_intra_modes(dut):
-    """Smooth gradients for I16x16, texture for I4x4, and every MODE_ENABLE intra setting"""
+    """Every I16x16 and chroma mode, and I4x4, under the MODE_ENABLE intra settings"""
     width, height = 64, 48
     y, x = np.mgrid[0:height, 0:width]
     gradient = (np.clip(40 + 2 * x + y, 0, 255).astype(np.uint8),
@@ -72,11 +72,11 @@ async def test_intra_modes(dut):
     ])
     log_kinds(bench, jobs)
     i16 = [mb for job in jobs for mb in job.expected.mbs if mb.kind == "I16x16"]
-    assert {mb.i16_mode for mb in i16} >= {0, 1, 2}, "the scenes do not reach three I16x16 modes"
+    assert {mb.i16_mode for mb in i16} == {0, 1, 2, 3}, "the scenes do not reach every I16x16 mode"
     assert any(mb.kind == "I4x4" for mb in jobs[1].expected.mbs), "the texture reaches no I4x4 MB"
     chroma = {mb.chroma_mode for job in jobs for mb in job.expected.mbs if mb.chroma_mode is not None}
     bench.log.info("I16x16 modes %s, chroma modes %s", sorted({mb.i16_mode for mb in i16}), sorted(chroma))
-    assert len(chroma) >= 3, f"the scenes reach only chroma modes {chroma}"
+    assert chroma == {0, 1, 2, 3}, f"the scenes reach only chroma modes {chroma}"
 
 
 @cocotb.test()
@@ -233,7 +233,7 @@ async def test_forced_intra(dut):
 
 @cocotb.test()
 async def test_skip_runs_at_slice_and_frame_end(dut):
-    width, height = 64, 64
+    width, height = 96, 64
     first = texture(width, height, 71)
     changed = first[0].copy()
     changed[:8, :24] = 255 - changed[:8, :24]
@@ -244,7 +244,7 @@ async def test_skip_runs_at_slice_and_frame_end(dut):
     ])
     kinds = [mb.kind for mb in jobs[1].expected.mbs]
     bench.log.info("P kinds %s", kinds)
-    assert kinds[5:8] == ["P_Skip"] * 3 and kinds[13:16] == ["P_Skip"] * 3, "no skip run at a slice end"
+    assert kinds[2:12] == ["P_Skip"] * 10 and kinds[14:24] == ["P_Skip"] * 10, "no long skip run at a slice end"
 
 
 @cocotb.test()

@@ -214,7 +214,7 @@ def acceptances():
         ("valid P frame", {}),
         ("width MAX_WIDTH", {"FRAME_WIDTH": MAX_WIDTH, "SRC_STRIDE": 4096, "REF_STRIDE": 4096, "REC_STRIDE": 4096,
                              "REC_LUMA": 0x100_0000, "REC_CHROMA": 0x180_0000}),
-        ("height 16 and 2048", {"FRAME_HEIGHT": 2048, "REC_LUMA": 0x100_0000, "REC_CHROMA": 0x180_0000,
+        ("height 2048", {"FRAME_HEIGHT": 2048, "REC_LUMA": 0x100_0000, "REC_CHROMA": 0x180_0000,
                                 "REF_LUMA": 0x200_0000, "REF_CHROMA": 0x280_0000}),
         ("QP 51 and offsets -12", {"FRAME_QP": H.FRAME_QP_VALUE(51, -12)}),
         ("QP 0 and offset 12", {"FRAME_QP": H.FRAME_QP_VALUE(0, 12)}),
@@ -226,7 +226,7 @@ def acceptances():
         ("REF right after REC", {"REF_LUMA": VALID["REC_LUMA"] + 64 * 48, "REF_CHROMA": VALID["REC_CHROMA"] + 64 * 24}),
         ("OUT_SIZE 64", {"OUT_SIZE": 64}),
         ("stride equal to width", {"FRAME_WIDTH": 64, "SRC_STRIDE": 64}),
-        ("spans past 2^32 apart", {"REF_LUMA": 0xFFFF_F000, "REC_LUMA": 0x0000_0000}),
+        ("REF luma past 2^32 and REC luma at 0", {"REF_LUMA": 0xFFFF_FC00, "REC_LUMA": 0x0000_0000}),
     ]
 
 

@@ -59,7 +59,7 @@ async def test_counters(dut):
         assert counters["PERF_WAIT_FETCH"] < cycles and counters["PERF_WAIT_STREAM"] < cycles
         assert counters["PERF_DROPPED"] == job.expected.dropped, \
             f"PERF_DROPPED {counters['PERF_DROPPED']}, model {job.expected.dropped}"
-    assert inter.expected.dropped == 4, "the side records do not drop four candidates in the model"
+    assert inter.expected.dropped == 5, "the side records do not drop five candidates in the model"
     held = await bench.perf()
     await bench.cycles(500)
     assert await bench.perf() == held, "the counters moved while idle"

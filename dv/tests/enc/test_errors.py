@@ -55,6 +55,13 @@ async def wait_error(bench, timeout=400_000):
     return pending
 
 
+def reads_of(bench, job):
+    """Read bursts of a frame's source planes"""
+    spans = [(job.src.luma, job.src.luma + job.src.stride * job.height),
+             (job.src.chroma, job.src.chroma + job.src.stride * job.height // 2)]
+    return len([b for b in bench.dram.reads if any(low <= b.address < high for low, high in spans)])
+
+
 async def quiet_for(bench, cycles):
     """No request is issued for cycles cycles"""
     reads, writes = len(bench.ar_starts), bench.aw_requests
@@ -110,7 +117,10 @@ async def burst_error(dut, stream, resp, then, seed):
     pending = await bench.wait_interrupt(H.INT_ABORT_DONE, timeout=10_000)
     assert not pending & H.INT_FRAME_ERROR, "abort while halted raised FRAME_ERROR"
     status = await bench.status()
-    assert status == {"BUSY": False, "HALTED": False, "ABORTING": False, "QUEUE_LEVEL": 0}, f"STATUS {status}"
+    await ClockCycles(dut.clk, 2000)
+    queued_reads = reads_of(bench, queued)
+    assert status == {"BUSY": False, "HALTED": False, "ABORTING": False, "QUEUE_LEVEL": 0} and not queued_reads, \
+        f"STATUS {status} after ABORT_DONE, and the emptied frame read {queued_reads} source bursts"
     await quiet_for(bench, 1000)
     fresh = independent(bench, allocator, seed + 3, 0x12, frame_type=IDR)
     bench.dram.reads.clear()
@@ -261,9 +271,7 @@ async def test_abort_mid_frame(dut):
     status = await bench.status()
     assert status == {"BUSY": False, "HALTED": False, "ABORTING": False, "QUEUE_LEVEL": 0}, f"STATUS {status}"
     assert bench.reads_outstanding() == 0 and bench.writes_outstanding() == 0, "bursts outstanding after abort"
-    src = queued.src
-    assert not [b for b in bench.dram.reads if src.luma <= b.address < src.chroma + src.stride * HEIGHT], \
-        "the queued frame read its source"
+    assert not reads_of(bench, queued), "the queued frame read its source"
     await quiet_for(bench, 1000)
     fresh = independent(bench, allocator, 232, 0x42, frame_type=IDR)
     bench.dram.reads.clear()

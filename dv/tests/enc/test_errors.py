@@ -71,7 +71,7 @@ async def quiet_for(bench, cycles):
 
 async def burst_error(dut, stream, resp, then, seed):
     """An error on one stream in mid-frame, then RESUME (queued frame runs) or ABORT and an IDR frame"""
-    bench, rng, allocator = await open_bench(dut, seed)
+    bench, rng, allocator = await open_bench(dut, seed, watchdog=150_000)
     previous = await bench.done_record()
     failing = victim(bench, allocator, seed, 0x10)
     queued = independent(bench, allocator, seed + 2, 0x11)

@@ -45,6 +45,11 @@ class Header:
         section = ""
         for line in _logical_lines(Path(path).read_text()):
             line = line.strip()
+
+            # A blank line ends a section
+            if not line:
+                section = ""
+                continue
             comment = COMMENT.fullmatch(line)
             if comment:
                 section = comment.group(1)

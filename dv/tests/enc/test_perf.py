@@ -6,25 +6,22 @@ import cocotb
 import numpy as np
 
 from encmodel import FLAG_CANDIDATE, IDR, P_FRAME
-from enctb import make_job, open_bench, place, predict, push_accepted, run_jobs, verify
+from enctb import make_job, new_jobs, open_bench, place, predict, run_jobs, verify
 from enctb.frames import load_reference
 from enctb.scenes import moved, regs, side_for, texture
-from enctb.steps import code_on
 
 LONG = os.environ.get("ENC_LONG", "0") not in ("", "0")
 CYCLES_PER_MB = 1000
 FRAME_GAP = 64
 
 
-def frame_span(bench, job):
-    """First read request and last write response of a frame, found by its source addresses"""
-    low = min(job.src.luma, job.src.chroma)
-    high = max(job.src.luma, job.src.chroma) + job.src.stride * job.height
-    own = [cycle for cycle, address in bench.ar_starts if low <= address < high]
+def frame_start(bench, job):
+    """Cycle of a frame's first read request, found by its source addresses"""
+    spans = [(job.src.luma, job.src.luma + job.src.stride * job.height),
+             (job.src.chroma, job.src.chroma + job.src.stride * job.height // 2)]
+    own = [cycle for cycle, address in bench.ar_starts if any(low <= address < high for low, high in spans)]
     assert own, f"frame {job.frame_id} issued no source read"
-    first = own[0]
-    later = [cycle for cycle, _ in bench.ar_starts if cycle > first]
-    return first, later
+    return own[0]
 
 
 async def measure(bench, job):
@@ -52,18 +49,26 @@ async def test_counters(dut):
     inter = make_job(regs(frame_type=P_FRAME, frame_num=1, width=width, height=height, side_enable=True),
                      moved(first, 1, 0, 302), 2, side=side, ref=intra)
     place(bench, inter, allocator)
+    assert inter.expected.dropped == 5, "the side records do not drop five candidates in the model"
+    problems = []
     for job in (intra, inter):
         cycles, counters = await measure(bench, job)
         bench.log.info("frame %d: %d cycles first AR to last B, counters %s", job.frame_id, cycles, counters)
-        assert counters["PERF_CYCLES"] == cycles, f"PERF_CYCLES {counters['PERF_CYCLES']}, measured {cycles}"
-        assert counters["PERF_WAIT_FETCH"] < cycles and counters["PERF_WAIT_STREAM"] < cycles
-        assert counters["PERF_DROPPED"] == job.expected.dropped, \
-            f"PERF_DROPPED {counters['PERF_DROPPED']}, model {job.expected.dropped}"
-    assert inter.expected.dropped == 5, "the side records do not drop five candidates in the model"
+        if counters["PERF_CYCLES"] != cycles:
+            problems.append(f"frame {job.frame_id}: PERF_CYCLES {counters['PERF_CYCLES']}, measured {cycles}")
+        if counters["PERF_WAIT_FETCH"] >= cycles or counters["PERF_WAIT_STREAM"] >= cycles:
+            problems.append(f"frame {job.frame_id}: a wait counter exceeds the frame's cycles")
+        if counters["PERF_DROPPED"] != job.expected.dropped:
+            problems.append(f"frame {job.frame_id}: PERF_DROPPED {counters['PERF_DROPPED']}, "
+                            f"model {job.expected.dropped}")
     held = await bench.perf()
     await bench.cycles(500)
-    assert await bench.perf() == held, "the counters moved while idle"
+    if await bench.perf() != held:
+        problems.append("the counters moved while idle")
+    for line in problems:
+        bench.log.error("%s", line)
     verify(bench, [intra, inter])
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
 
 @cocotb.test()
@@ -77,13 +82,15 @@ async def test_frame_gap(dut):
         planes = moved(planes, 1, index % 2, 310 + index)
         specs.append((regs(frame_type=P_FRAME, frame_num=index, width=32, height=32), planes, None))
     bench.clear_trace()
-    jobs = await code_on(bench, allocator, specs)
+    jobs = new_jobs(bench, allocator, specs)
+    await run_jobs(bench, jobs)
     gaps = []
     for job in jobs[1:]:
-        start, _ = frame_span(bench, job)
+        start = frame_start(bench, job)
         last_b = max(cycle for cycle in bench.b_cycles if cycle < start)
         gaps.append(start - last_b)
     bench.log.info("frame gaps (last B to next first AR): %s cycles, target %d", gaps, FRAME_GAP)
+    verify(bench, jobs)
     assert max(gaps) <= FRAME_GAP, f"frame gap {max(gaps)} cycles over {FRAME_GAP}"
 
 

@@ -86,8 +86,10 @@ async def test_frame_gap(dut):
     await run_jobs(bench, jobs)
     gaps = []
     for job in jobs[1:]:
-        start = frame_start(bench, job)
-        last_b = max(cycle for cycle in bench.b_cycles if cycle < start)
+        # The frame before completes at its last write response, and no read of this frame comes earlier
+        source = frame_start(bench, job)
+        last_b = max(cycle for cycle in bench.b_cycles if cycle < source)
+        start = min(cycle for cycle, _ in bench.ar_starts if cycle > last_b)
         gaps.append(start - last_b)
     bench.log.info("frame gaps (last B to next first AR): %s cycles, target %d", gaps, FRAME_GAP)
     verify(bench, jobs)

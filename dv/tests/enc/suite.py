@@ -43,7 +43,8 @@ ENC_SUITE += [
     top("errors"),
     top("perf"),
     top("narrow", filelists=["rtl/sqb_enc_narrow.f", "rtl/macro_models.f"]),
-    dict(top("perf", env=["ENC_LONG=1"], tier="long", timeout=7200), name="enc_top_perf_long"),
+    dict(top("perf", env=["ENC_LONG=1", "COCOTB_TEST_FILTER=test_throughput_"], tier="long", timeout=7200),
+         name="enc_top_perf_long"),
     dict(top("frames", env=["ENC_LONG=1", "COCOTB_TEST_FILTER=test_long_"], tier="long", timeout=7200),
          name="enc_top_frames_long"),
 ]

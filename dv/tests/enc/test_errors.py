@@ -7,7 +7,7 @@ from sqbtb.regs import Resp
 from encmodel import I_FRAME, IDR, P_FRAME
 from enctb import (STREAMS, H, check_frame, describe, make_job, open_bench, place, predict, push_accepted,
                    read_stream, run_jobs, verify)
-from enctb.frames import GUARD, load_reference
+from enctb.frames import GUARD, first_byte_difference, load_reference
 from enctb.scenes import noise, regs, side_for, texture
 from enctb.steps import collect_records
 
@@ -187,7 +187,8 @@ async def check_overflow(bench, job, out_size):
     done_bytes = await bench.read("DONE_BYTES")
     assert done_bytes == out_size, f"DONE_BYTES {done_bytes} after an overflow at OUT_SIZE {out_size}"
     written = read_stream(bench, job, out_size)
-    assert written == job.expected.stream[:out_size], "the stream below OUT_SIZE differs from the model"
+    assert written == job.expected.stream[:out_size], \
+        f"the stream below OUT_SIZE {out_size} differs from the model at {first_byte_difference(written, job.expected.stream)}"
     tail = bench.dram.fetch(job.out_base + out_size, 256)
     assert tail == bytes([GUARD]) * 256, f"bytes written at or past OUT_BASE + OUT_SIZE ({out_size})"
     status = await bench.status()

@@ -435,8 +435,8 @@ While ``CTRL.ENABLE`` is set and the block is neither halted nor aborting,
 frame control takes the oldest frame when no frame is running. A frame runs
 until every write of its reconstruction and its stream has its response. It
 then completes: the done record is written and ``INT_STATUS.FRAME_DONE`` is
-set in the same cycle as the last write response arrives, so the frame is in
-memory when you see the interrupt. Only then can the next frame start. Its
+set together, at most 8 cycles after the last write response arrives, so the
+frame is in memory when you see the interrupt. Only then can the next frame start. Its
 first read request follows within 64 cycles when it is already queued. A P
 frame can therefore use the previous frame's reconstruction as its
 reference.
@@ -1262,12 +1262,15 @@ P_Skip from its levels. The blocks b of the MB are its luma blocks (the
 sixteen 4x4 blocks, or for I16x16 the DC block and the sixteen AC blocks),
 the Cb and Cr DC blocks and the eight chroma AC blocks, whether
 ``coded_block_pattern`` codes them or not. For I4x4 the luma levels are
-those kept from the loop. With ``TotalCoeff(b)`` the number of nonzero
-levels of b and ``Big(b)`` the number of its levels of magnitude above 3:
+those kept from the loop. The levels of a block are taken in scan order
+(the order of the level lists of `Transform and quantization`_, the chroma
+DC levels in their 2x2 raster order). With ``TotalCoeff(b)`` the number of nonzero levels
+of b, and, for the level at scan position i, ``Big(b, i)`` the number of
+levels of b at scan positions above i whose magnitude is above 3:
 
 * ``bits(b) = 6`` when ``TotalCoeff(b)`` is 0,
-* ``bits(b) = 25 + 11 * (TotalCoeff(b) - 1) + sum over the nonzero levels
-  of maxlen(|level|, min(6, 1 + Big(b)))`` otherwise,
+* ``bits(b) = 38 + 2 * TotalCoeff(b) + sum over the nonzero levels l(i) of
+  maxlen(|l(i)|, min(6, 1 + Big(b, i)))`` otherwise,
 
 where ``maxlen(a, smax)`` is the largest of ``len(a, s)`` for s from 0 to
 smax, and with ``c = 2a - 1``:
@@ -1276,6 +1279,13 @@ smax, and with ``c = 2a - 1``:
   and 28 otherwise,
 * ``len(a, s)`` for s above 0 is ``(c >> s) + 1 + s`` when ``c >> s`` is
   below 15, and 28 otherwise.
+
+The constant 38 covers ``coeff_token`` (at most 16 bits), ``total_zeros``
+(at most 9) and 13 bits of ``run_before``, whose codes take at most 3 bits
+plus their run, so at most ``2 * TotalCoeff + 13`` bits in all. Levels are
+coded from the highest scan position down, and ``suffixLength`` grows by at
+most one after each level of magnitude above 3, so a level's
+``suffixLength`` is at most ``1 + Big(b, i)``.
 
 The bound is ``192 + sum of bits(b)``. When it exceeds 3,200, the MB is
 coded I_PCM instead of its winner:
@@ -1288,8 +1298,7 @@ coded I_PCM instead of its winner:
 * later MBs see an intra MB that is not I4x4, with a ``TotalCoeff`` of 16
   in every luma and chroma 4x4 block.
 
-The bound is never below the true size. It exceeds 3,200 bits only at very
-low QP.
+The bound is never below the true size of the MB's ``macroblock_layer()``.
 
 Slice data
 ~~~~~~~~~~
@@ -1681,17 +1690,17 @@ holds, and ``irq`` is high while any bit is set in both.
 Done record and performance counters
 ------------------------------------
 
-When a frame completes, in the cycle of its last write response, the block
-writes ``DONE_STATUS``, ``DONE_BYTES``, ``DONE_SKIP``, ``DONE_INTER``,
+When a frame completes, at most 8 cycles after its last write response, the
+block writes ``DONE_STATUS``, ``DONE_BYTES``, ``DONE_SKIP``, ``DONE_INTER``,
 ``DONE_I16``, ``DONE_I4``, ``DONE_PCM`` and ``DONE_COST`` and sets
 ``INT_STATUS.FRAME_DONE``. The five MB counts add up to ``MB_COLUMNS *
 MB_ROWS``. I_PCM MBs count only in ``DONE_PCM``, whatever candidate they
 replaced. The record holds until the next frame completes, so read it
 before then.
 
-The performance counters are cleared when a frame issues its first read
-request and count until the frame completes or its teardown ends. They then
-hold their values until the next frame starts.
+The performance counters are cleared when frame control takes a frame from
+the queue and count until the frame completes or its teardown ends. They
+then hold their values until the next frame starts.
 
 .. list-table::
    :header-rows: 1
@@ -1700,8 +1709,8 @@ hold their values until the next frame starts.
    * - Counter
      - Counts
    * - ``PERF_CYCLES``
-     - Cycles from the frame's first read request up to and including the
-       cycle of its last write response, or of the end of its teardown.
+     - Cycles from the cycle after frame control takes the frame up to and
+       including the cycle it completes or its teardown ends.
    * - ``PERF_WAIT_FETCH``
      - Cycles in which mode decision was ready to start an MB and waited for
        its source or reference data.

@@ -1,0 +1,2 @@
+rtl/enc/sqb_enc_cavlc_block.sv
+rtl/enc/sqb_enc_cavlc.sv

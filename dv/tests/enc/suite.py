@@ -50,11 +50,8 @@ TOP_CHECKERS = ["dv/checkers/sqb_ram_fifo_chk.sv", "dv/checkers/sqb_ram_fifo_bin
 
 def top_checkers():
     """Every encoder checker and bind file, and the RAM FIFO checker"""
-    from pathlib import Path
-
-    root = Path(__file__).resolve().parents[3]
-    folder = root / "dv" / "tests" / "enc" / "checkers"
-    return sorted(str(f.relative_to(root)) for f in folder.glob("sqb_enc_*.sv")) + TOP_CHECKERS
+    folder = ROOT / "dv" / "tests" / "enc" / "checkers"
+    return sorted(str(f.relative_to(ROOT)) for f in folder.glob("sqb_enc_*.sv")) + TOP_CHECKERS
 
 
 def top(name, **options):

@@ -187,8 +187,8 @@ async def check_overflow(bench, job, out_size):
     done_bytes = await bench.read("DONE_BYTES")
     assert done_bytes == out_size, f"DONE_BYTES {done_bytes} after an overflow at OUT_SIZE {out_size}"
     written = read_stream(bench, job, out_size)
-    assert written == job.expected.stream[:out_size], \
-        f"the stream below OUT_SIZE {out_size} differs from the model at {first_byte_difference(written, job.expected.stream)}"
+    difference = first_byte_difference(written, job.expected.stream)
+    assert written == job.expected.stream[:out_size], f"the stream below OUT_SIZE {out_size} differs at {difference}"
     tail = bench.dram.fetch(job.out_base + out_size, 256)
     assert tail == bytes([GUARD]) * 256, f"bytes written at or past OUT_BASE + OUT_SIZE ({out_size})"
     status = await bench.status()

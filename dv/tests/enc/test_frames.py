@@ -209,7 +209,7 @@ async def test_mode_enable(dut):
     side["mv_x"] = 6
     side["mv_y"] = -3
     bench, rng, allocator = await open_bench(dut, 50)
-    for mode_enable in range(16):
+    for mode_enable in range(15, -1, -1):
         first = texture(width, height, 50 + mode_enable)
         bench.log.info("MODE_ENABLE 0x%x", mode_enable)
         await code_on(bench, allocator, [

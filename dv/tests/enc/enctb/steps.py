@@ -10,6 +10,11 @@ from .frames import (Allocator, check_decoded, check_frame, check_reads, check_w
 from .regs import REASONS, H
 
 
+# Watchdog budget of one frame, twice the throughput target per MB
+FRAME_CYCLES = 20_000
+MB_CYCLES = 2_000
+
+
 async def open_bench(dut, seed, watchdog=300_000, **options):
     """Reset the block, enable it and give the test its random generator and allocator"""
     bench = EncBench(dut, seed=seed, **options)
@@ -46,6 +51,7 @@ async def collect_records(bench, jobs, timeout=4_000_000):
     completed = 0
     start = bench.cycle
     while completed < len(jobs):
+        bench.watchdog(FRAME_CYCLES + MB_CYCLES * jobs[completed].count)
         pending = await bench.wait_interrupt(H.INT_FRAME_DONE | H.INT_FRAME_ERROR,
                                              timeout=timeout - (bench.cycle - start))
         if pending & H.INT_FRAME_ERROR:

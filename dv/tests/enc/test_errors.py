@@ -308,12 +308,12 @@ async def test_abort_idle(dut):
 async def test_reset_mid_frame(dut):
     """Reset with bursts outstanding, an access in the first cycle after it, then a clean frame"""
     bench, rng, allocator = await open_bench(dut, 250)
-    running = victim(bench, allocator, 250, 0x60)
+    running = independent(bench, allocator, 250, 0x60, frame_type=IDR)
     queued = independent(bench, allocator, 251, 0x61)
     await push_accepted(bench, running)
     await push_accepted(bench, queued)
-    outstanding = await bench.wait_mid_traffic(reads=2)
-    bench.log.info("reset inside a write burst with %d reads outstanding", outstanding)
+    reads, writes = await bench.wait_mid_traffic(reads=2)
+    bench.log.info("reset with %d read and %d write bursts outstanding", reads, writes)
     value, resp, first = await bench.reset_with_access()
     assert (value, resp) == (H.ID_VALUE, Resp.OKAY), f"first read after reset: 0x{value:08x} {Resp(resp).name}"
     assert first <= 1, f"the first read started {first} cycles after the release"

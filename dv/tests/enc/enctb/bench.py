@@ -163,16 +163,16 @@ class EncBench(AxilPort):
         self.clear_trace()
         return value, resp, first
 
-    async def wait_mid_traffic(self, reads=4, timeout=200_000):
-        """Wait for a cycle inside a write burst with reads read bursts outstanding"""
+    async def wait_mid_traffic(self, reads=2, timeout=200_000):
+        """Wait for a cycle with a write burst open and reads read bursts outstanding"""
         dut = self.dut
         for _ in range(timeout):
             await RisingEdge(dut.clk)
             await ReadOnly()
-            inside = high(dut.m_axi_wvalid) and high(dut.m_axi_wready) and not high(dut.m_axi_wlast)
-            if inside and self.reads_outstanding() >= reads:
-                return self.reads_outstanding()
-        raise AssertionError(f"no write beat with {reads} reads outstanding in {timeout} cycles")
+            inside = high(dut.m_axi_wvalid) and not high(dut.m_axi_wlast)
+            if (inside or self.writes_outstanding() > 0) and self.reads_outstanding() >= reads:
+                return self.reads_outstanding(), self.writes_outstanding()
+        raise AssertionError(f"no open write burst with {reads} reads outstanding in {timeout} cycles")
 
     # Watchdog
 

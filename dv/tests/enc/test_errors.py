@@ -15,16 +15,15 @@ WIDTH, HEIGHT = 48, 32
 COUNT = (WIDTH // 16) * (HEIGHT // 16)
 
 
-def victim(bench, allocator, seed, frame_id, **fields):
+def victim(bench, allocator, seed, frame_id, width=WIDTH, height=HEIGHT):
     """A P frame with side information on a reference loaded from sample arrays"""
-    side = side_for(WIDTH, HEIGHT)
+    side = side_for(width, height)
     side["flags"] = 1
     side["mv_x"] = 5
     side["mv_y"] = -3
-    settings = dict(frame_type=P_FRAME, frame_num=1, width=WIDTH, height=HEIGHT, side_enable=True)
-    settings.update(fields)
-    job = make_job(regs(**settings), texture(WIDTH, HEIGHT, seed), frame_id, side=side,
-                   ref=texture(WIDTH, HEIGHT, seed + 1))
+    settings = dict(frame_type=P_FRAME, frame_num=1, width=width, height=height, side_enable=True)
+    job = make_job(regs(**settings), texture(width, height, seed), frame_id, side=side,
+                   ref=texture(width, height, seed + 1))
     load_reference(bench, job, allocator)
     return place(bench, job, allocator, ref_planes=job.ref_planes)
 
@@ -308,7 +307,7 @@ async def test_abort_idle(dut):
 async def test_reset_mid_frame(dut):
     """Reset with bursts outstanding, an access in the first cycle after it, then a clean frame"""
     bench, rng, allocator = await open_bench(dut, 250)
-    running = independent(bench, allocator, 250, 0x60, frame_type=IDR)
+    running = victim(bench, allocator, 250, 0x60, width=128, height=64)
     queued = independent(bench, allocator, 251, 0x61)
     await push_accepted(bench, running)
     await push_accepted(bench, queued)

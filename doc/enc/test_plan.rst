@@ -173,8 +173,9 @@ frame must match the model, or aborts, and a new IDR frame must match.
      - ``test_errors.test_abort_mid_frame``
    * - Abort while idle with two frames queued
      - ``test_errors.test_abort_idle``
-   * - Reset inside a write burst with reads outstanding, an access in the
-       first cycle after it, then a frame
+   * - Reset of a 128x64 P frame with a write burst open or unanswered and
+       two reads outstanding, an access in the first cycle after it, then a
+       frame
      - ``test_errors.test_reset_mid_frame``
    * - Overflow, an OUT SLVERR and an abort while the stream buffer is full
        (design review ENC-6)

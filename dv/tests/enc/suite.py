@@ -31,10 +31,15 @@ ENC_SUITE = [
         "kind": "pytest",
         "tests": "dv/tests/enc/model",
     },
-    # Transform unit, entropy coder and stream writer, each alone
+    # Transform unit, entropy coder and stream writer, each alone, and the coder and writer together
     {**unit("tq", "sqb_enc_tq_tb"), "random_init": "sqb_enc_tq"},
     {**unit("cavlc", "sqb_enc_cavlc_tb"), "random_init": "sqb_enc_cavlc_tb"},
     {**unit("stream", "sqb_enc_stream_tb"), "random_init": "sqb_enc_stream_tb"},
+    {
+        **unit("entropy", "sqb_enc_entropy_tb"),
+        "filelists": ["rtl/enc/enc.f", "dv/tests/enc/unit/entropy/entropy_tb.f", "rtl/macro_models.f"],
+        "sources": checkers("cavlc", "stream") + ["dv/tests/enc/unit/entropy/sqb_enc_entropy_tb.sv"],
+    },
     {
         "name": "enc_cavlc_writer",
         "block": "enc",

@@ -1,7 +1,7 @@
 # Frames in memory, expected results and checks against the model
 
 import sys
-from dataclasses import dataclass, field, replace
+from dataclasses import dataclass, field
 from pathlib import Path
 
 import numpy as np
@@ -179,10 +179,6 @@ def frame_registers(job):
     return values
 
 
-def with_regs(regs, **changes):
-    return replace(regs, **changes)
-
-
 # Read-back
 
 def read_stream(bench, job, length):
@@ -242,7 +238,7 @@ def check_frame(bench, job, record=True):
     return problems
 
 
-def check_writes(bench, jobs, overflowed=()):
+def check_writes(bench, jobs):
     """Every write lands in a frame's REC planes or stream, and every REC byte is written exactly once"""
     problems = []
     counts = {}
@@ -251,7 +247,7 @@ def check_writes(bench, jobs, overflowed=()):
         rows = 16 * mb_rows(job.height)
         for plane, plane_rows in ((job.rec.luma, rows), (job.rec.chroma, rows // 2)):
             allowed.append((plane, plane_rows, job.rec.stride, job.width))
-        length = job.out_size if job in overflowed else job.done.get("DONE_BYTES", len(job.expected.stream))
+        length = job.done.get("DONE_BYTES", len(job.expected.stream))
         allowed.append((job.out_base, 1, length, length))
     for burst in bench.dram.writes:
         for beat, strobes in enumerate(burst.strobes):
@@ -265,8 +261,6 @@ def check_writes(bench, jobs, overflowed=()):
                         problems.append(f"write at 0x{byte:08x} lies outside every REC plane and stream")
                         return problems
     for job in jobs:
-        if job in overflowed:
-            continue
         rows = 16 * mb_rows(job.height)
         for plane, plane_rows in ((job.rec.luma, rows), (job.rec.chroma, rows // 2)):
             for row in range(plane_rows):

@@ -211,3 +211,8 @@ write response.
        the model, and counters held while idle
      - exact
      - ``test_perf.test_counters``
+
+The long tier (``make test-all``, entry ``enc_top_perf_long``) measured 732.5
+cycles per MB for the I frame (673,864 cycles, every MB I4x4) and 727.4 for
+the P frame (669,222 cycles, 918 P_L0_16x16 and 2 I4x4 MBs). Both frames
+matched the model, and the I frame also matched the decoder.

@@ -91,17 +91,6 @@ hang.
        in ``make mutants``.
      - The flow pairs the denoise unit's registers by name and proves each of
        its 3,316 partitions. A miter of the two copies did not finish.
-   * - Encoder frames hang in ``test_frames.test_intra_modes``,
-       ``test_slices``, ``test_mode_enable`` and ``test_random_sequences``
-       and in ``test_perf.test_frame_gap``. A frame of the queue reads its
-       inputs, writes part of its REC planes and stops.
-     - Seen on the RTL, not yet explained. The frames are small I and P
-       frames with no error, and the same settings pass in other tests.
-   * - The encoder's ``DONE_BYTES`` is one byte short for a P 64x48 frame at
-       QP 0 whose twelve MBs are I_PCM (``test_frames.test_qp_offsets_at_extremes``).
-     - The stream in memory equals the model's, so the count and not the
-       stream is wrong. The stream checker's byte count assertion also fails
-       in that test.
    * - After an encoder abort, in mid-frame or while halted, the queued
        frame still runs (``test_errors.test_abort_mid_frame`` and the five
        ``test_errors`` burst error tests that abort).
@@ -110,14 +99,12 @@ hang.
    * - An encoder frame that is resumed after a SIDE, SRC or OUT burst error
        never completes (``test_errors`` burst error tests that resume).
      - Seen on the RTL. The resumed frame completes after REF and REC
-       errors. The entropy coder checker's assertion at line 114 fails
-       during these tests.
-   * - After an encoder stream overflow, the stream bytes below
-       ``OUT_SIZE`` that follow the last whole 64-byte group are not written
-       (``test_errors.test_overflow_offsets``,
-       ``test_overflow_abort_push_again``, ``test_overflow_buffer_full``).
-     - The specification writes every stream byte below
-       ``OUT_BASE + OUT_SIZE``.
+       errors. The entropy coder checker's assertion at line 114 and the
+       RAM FIFO checker's at line 92 fail during these tests.
+   * - After an encoder stream overflow and an abort, the next pushed frame
+       is accepted but never starts (``test_errors.test_overflow_offsets``,
+       ``test_overflow_abort_push_again``).
+     - Seen on the RTL. The overflow itself is reported as specified.
    * - The encoder hangs after an abort while the stream buffer is full
        (``test_errors.test_abort_buffer_full``, design review ENC-6).
      - Seen on the RTL with AW held until ``PERF_WAIT_STREAM`` counts.
@@ -125,8 +112,22 @@ hang.
        frame's first read request to its last write response
        (``test_perf.test_counters``).
      - The specification counts exactly that span.
-   * - The encoder's 640x360 throughput, the 2,048-wide frame and the read
-       footprint at 640x360 run in the long tier only (``make test-all``).
+   * - The encoder stream checker's byte count assertion (``a_byte_count``)
+       fails in ``test_frames`` (in ``test_qp_offsets_at_extremes``,
+       ``test_skip_runs_at_slice_and_frame_end`` and
+       ``test_random_sequences``), although every stream, REC plane and done
+       record of those tests equals the model's.
+     - Not yet explained. The regression lists the module's run as failed
+       (``enc_top_frames.<exit 1>``).
+   * - A concurrent assertion that fails in a cocotb module marks the run,
+       not a test case, so when a case of that module also fails, or is a
+       known failure, the assertion is not reported on its own.
+     - The regression script adds an exit-code failure only when every case
+       passed.
+   * - The encoder's 2,048-wide frame and its read footprint at 640x360
+       (``test_frames.test_long_wide_frame`` and
+       ``test_long_reads_inside_planes``) have not run yet. The 640x360
+       throughput tests run in the long tier only (``make test-all``).
      - Each takes the default simulator many minutes per frame.
    * - The encoder tests bound ``ERR_MB`` by the MB rows of the failing
        range only, and no test makes the cycle-level requests that meet in
@@ -134,10 +135,3 @@ hang.
        a frame's last write response, two error responses in one cycle).
      - These need a memory model and a register master that place an event
        in a given cycle, which the testbench does not have yet.
-   * - A concurrent assertion that fails in a cocotb module marks the run,
-       not a test case, so when a case of that module also fails, or is a
-       known failure, the assertion is not reported on its own.
-     - The regression script adds an exit-code failure only when every case
-       passed. The encoder stream checker's byte count assertion fails during
-       ``test_frames.test_vector_phases_and_reach``, which is reported as a
-       pass this way.

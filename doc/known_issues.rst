@@ -113,7 +113,8 @@ hang.
        (``test_perf.test_counters``).
      - The specification counts exactly that span.
    * - The encoder stream checker's byte count assertion (``a_byte_count``)
-       fails in ``test_frames`` (in ``test_qp_offsets_at_extremes``,
+       fails in ``test_frames`` (in ``test_vector_phases_and_reach``,
+       ``test_qp_offsets_at_extremes``,
        ``test_skip_runs_at_slice_and_frame_end`` and
        ``test_random_sequences``), although every stream, REC plane and done
        record of those tests equals the model's.

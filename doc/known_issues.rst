@@ -105,9 +105,12 @@ hang.
        is accepted but never starts (``test_errors.test_overflow_offsets``,
        ``test_overflow_abort_push_again``).
      - Seen on the RTL. The overflow itself is reported as specified.
-   * - The encoder hangs after an abort while the stream buffer is full
-       (``test_errors.test_abort_buffer_full``, design review ENC-6).
-     - Seen on the RTL with AW held until ``PERF_WAIT_STREAM`` counts.
+   * - After an encoder abort while the stream buffer is full, the abort
+       completes, but the next frame writes part of its output and never
+       completes (``test_errors.test_abort_buffer_full``, design review
+       ENC-6).
+     - Seen on the RTL with AW held until ``PERF_WAIT_STREAM`` counts. The
+       entropy coder checker's assertion at line 114 fails in that test.
    * - The encoder's ``PERF_CYCLES`` is 6 cycles longer than the span from a
        frame's first read request to its last write response
        (``test_perf.test_counters``).

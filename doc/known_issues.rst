@@ -128,10 +128,9 @@ hang.
        known failure, the assertion is not reported on its own.
      - The regression script adds an exit-code failure only when every case
        passed.
-   * - The encoder's read footprint at 640x360
-       (``test_frames.test_long_reads_inside_planes``) has not run yet. The
-       640x360 throughput tests and the 2,048-wide frame run in the long
-       tier only (``make test-all``).
+   * - The encoder's 640x360 throughput tests, its 2,048-wide frame and its
+       read footprint at 640x360 run in the long tier only
+       (``make test-all``).
      - Each takes the default simulator many minutes per frame.
    * - The encoder tests bound ``ERR_MB`` by the MB rows of the failing
        range only, and no test makes the cycle-level requests that meet in

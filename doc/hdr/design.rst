@@ -292,15 +292,34 @@ carries the strobes of its live pixels only. After the frame's last output
 beat the buffer takes the record from the statistics unit, one beat per
 handshake.
 
+Row walk
+~~~~~~~~
+
+Both DMA sides split their rows into bursts with one module,
+``sqb_hdr_dma_walk``. The read side has one instance for each stream and the
+write side has one. A load sets the base, the stride, the beats of a row and
+the row count. The walk then keeps the address of the next burst, the address
+of the current row, the beats left in the row and the rows left. Each burst
+holds at most 16 beats and ends at the row end or at a 4 KiB boundary,
+whichever comes first.
+
+The size of the next burst is registered in the cycle after a load or a step,
+from the walk's own flops, and ``ready`` is high from the following cycle
+until the next step. A step (the side's grant) moves the address past the
+burst, or to the next row (row address plus stride) after the row's last
+burst. The step on the last burst of the last row ends the walk, unless a
+load in the same cycle starts a new one. ``sqb_hdr_dma_walk_chk`` asserts the
+burst limits, that a burst is cut short only by the row or the page end, that
+the beats of each row add up to the row and that rows lie one stride apart.
+
 Read bursts
 ~~~~~~~~~~~
 
-Each stream walks its rows from its base, adding the stride once per row, and
-splits each row of ``ceil(W / 8)`` beats into bursts of at most 16 beats that
-end at a 4 KiB boundary and at the row end. The size of a stream's next burst
-is computed in the cycle after each burst and its room check in the cycle
-after that, both from registers, so one stream requests at most every third
-cycle.
+Each stream walks its rows from its base in its own row walk, loaded at
+``rd.start`` with ``ceil(W / 8)`` beats a row and H rows. A stream whose
+exposure or reference the frame does not use is loaded idle. The room check
+of a stream's next burst is registered in the cycle after the walk's size is
+ready, so one stream requests at most every third cycle.
 
 A stream may request a burst only when its buffer can hold every beat of it.
 The read side keeps a count for each stream of the beats requested and not
@@ -340,10 +359,11 @@ together, 120 cycles of read latency and 30 % R stalls:
 Write bursts
 ~~~~~~~~~~~~
 
-The write side walks the output rows like a read stream (16 beats, 4 KiB, row
-end) and then the record as one row of 17 beats at ``STATS_BASE``, which
-splits into bursts of 16 and 1 beats. A burst is issued only when all of its
-beats are in the OUT buffer. A beat counts towards a burst two cycles after it
+The write side walks the output rows in its row walk, loaded at ``wr.start``,
+and the step on the last output burst loads the record as one row of 17 beats
+at ``STATS_BASE``, which splits into bursts of 16 and 1 beats. A burst can be
+issued from the cycle in which the walk's size is ready, and only when all of
+its beats are in the OUT buffer. A beat counts towards a burst two cycles after it
 is written, so a burst sends it four cycles after the write at the earliest,
 at least a cycle after the buffer can show it, and ``m_axi_wvalid`` never drops
 inside a burst. W beats follow the order of the addresses through a FIFO of
@@ -693,11 +713,11 @@ it, and ``last`` marks beat 16.
 Formal proofs
 -------------
 
-``make formal`` (``BLOCK=hdr``) proves four properties of the architecture
-in SymbiYosys on the ``MAX_WIDTH`` 16 build, with the harnesses of ``dv/tests/hdr/formal``. The
-write DMA's buffer RAM returns free data there, since no property depends on
-pixel values. Each property is also a concurrent assertion in the unit's
-bound checker, so it runs in every simulation.
+``make formal`` (``BLOCK=hdr``) proves five properties of the architecture
+in SymbiYosys on the ``MAX_WIDTH`` 16 build, with the harnesses of
+``dv/tests/hdr/formal``. The DMA buffer RAMs return free data there, since no
+property depends on pixel values. Each property is also a concurrent
+assertion in a bound checker, so it runs in every simulation.
 
 .. list-table::
    :header-rows: 1
@@ -716,6 +736,14 @@ bound checker, so it runs in every simulation.
      - both proved, no depth bound
      - ``a_start_responses``, ``a_read_start_write_start``,
        ``a_done_responses``
+   * - No read request of frame n + 1 before the response of frame n's
+       last write burst (rows and record), and no write request outside its
+       frame, at the memory port
+     - Frame control with the read and the write DMA (``sqb_hdr_order``),
+       with free queue frames, host controls, output pixels, record beats and
+       memory handshakes
+     - proved, no depth bound
+     - ``a_read_after_writes``, ``a_writes_in_frame``, ``a_take_quiet``
    * - Every write burst carries awlen + 1 beats, wlast on the last, in
        address order
      - Write DMA alone, free frames, pixels and memory handshakes, one burst
@@ -741,6 +769,17 @@ rules, and keeps its slots inside the frame (``sqb_hdr_ctrl_rules``, proved
 by induction). The statistics unit never reads a stale count for a bin that
 is being written (``sqb_hdr_stats_read``, proved by induction).
 
-The frame ordering proof ends at the read start (``rd.start``). The read DMA
-begins a frame's row walks only at that pulse, so its first AR of the frame
-comes later, but the read DMA itself is not part of the proof.
+The port ordering proof marks frame n + 1 from its take from the queue
+(``queue.valid`` and ``queue.ready``) to its end pulse (``ctl.done``,
+``ctl.error`` or ``ctl.abort_done``). Every write burst whose address was
+accepted before the take belongs to an earlier frame, because write requests
+only come inside their frame, and responses return in order, so the first
+responses after the take close those bursts. The proof shows that
+``m_axi_arvalid`` is never high while one of them is open and that no
+request is pending at the take. The read part closes by induction, with the
+write DMA's pending count tied to the bursts open on the port, and the write
+part by PDR. The pixel pipeline is left out, so output pixels can reach the
+write DMA at any time there, and a frame can complete with rows still
+unread. That reads, too, stay inside their frame (``a_reads_in_frame``) is
+therefore checked in simulation only. ``sqb_hdr_top_chk`` holds the four
+assertions and is bound to the block top in every top-level test.

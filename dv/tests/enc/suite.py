@@ -84,3 +84,21 @@ ENC_SUITE += [
     dict(top("frames", env=["ENC_LONG=1", "COCOTB_TEST_FILTER=test_long_"], tier="long", timeout=7200),
          name="enc_top_frames_long"),
 ]
+
+
+# Motion compensation with the reference window, and intra prediction, each with its units' checkers
+MC = {
+    "name": "enc_mc",
+    "block": "enc",
+    "tests": "dv/tests/enc/unit/mc/test_mc.py",
+    "top": "sqb_enc_mc_tb",
+    "filelists": ["rtl/enc/enc.f", "rtl/enc/refwin.f", "rtl/enc/mc.f", "rtl/macro_models.f"],
+    "sources": checkers("fetch", "refwin", "mc") + ["dv/tests/enc/unit/mc/sqb_enc_mc_tb.sv"],
+    "random_init": "sqb_enc_mc_tb",
+}
+
+ENC_SUITE += [
+    MC,
+    dict(MC, name="enc_mc_narrow", defines=["SQB_ENC_MAX_WIDTH=256"]),
+    {**unit("intra", "sqb_enc_intra_tb"), "random_init": "sqb_enc_intra_tb"},
+]

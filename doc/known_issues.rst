@@ -86,26 +86,18 @@ hang.
        in ``make mutants``.
      - The flow pairs the denoise unit's registers by name and proves each of
        its 3,316 partitions. A miter of the two copies did not finish.
-   * - After an encoder abort, in mid-frame or while halted, the queued
-       frame still runs (``test_errors.test_abort_mid_frame`` and the five
-       ``test_errors`` burst error tests that abort).
-     - The specification empties the queue at an abort. An abort while idle
-       with ``ENABLE`` clear empties it (``test_errors.test_abort_idle``).
-   * - An encoder frame that is resumed after a SIDE, SRC or OUT burst error
-       never completes (``test_errors`` burst error tests that resume).
-     - Seen on the RTL. The resumed frame completes after REF and REC
-       errors. The entropy coder checker's assertion at line 114 and the
-       RAM FIFO checker's at line 92 fail during these tests.
+   * - The RAM FIFO checker's assertion at line 92 fails in the encoder's
+       SIDE and OUT burst error tests (``test_errors.test_side_slverr_resume``,
+       ``test_side_decerr_abort``, ``test_out_slverr_resume`` and
+       ``test_out_decerr_abort``), although every checked outcome of those
+       tests is as specified.
+     - Not yet explained. The failure shows in the run's log only, because
+       the module also holds known failures (see the entry on assertions
+       below).
    * - After an encoder stream overflow and an abort, the next pushed frame
        is accepted but never starts (``test_errors.test_overflow_offsets``,
        ``test_overflow_abort_push_again``).
      - Seen on the RTL. The overflow itself is reported as specified.
-   * - After an encoder abort while the stream buffer is full, the abort
-       completes, but the next frame writes part of its output and never
-       completes (``test_errors.test_abort_buffer_full``, design review
-       ENC-6).
-     - Seen on the RTL with AW held until ``PERF_WAIT_STREAM`` counts. The
-       entropy coder checker's assertion at line 114 fails in that test.
    * - The encoder's ``PERF_CYCLES`` is 6 cycles longer than the span from a
        frame's first read request to its last write response
        (``test_perf.test_counters``).

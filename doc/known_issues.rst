@@ -108,8 +108,9 @@ hang.
        ``test_skip_runs_at_slice_and_frame_end`` and
        ``test_random_sequences``), although every stream, REC plane and done
        record of those tests equals the model's.
-     - Not yet explained. The regression lists the module's run as failed
-       (``enc_top_frames.<exit 1>``).
+     - Not yet explained. The regression fails the module's run
+       (``enc_top_frames.<exit 1>``), which the known failures list cannot
+       name, so ``make test`` fails on it.
    * - A concurrent assertion that fails in a cocotb module marks the run,
        not a test case, so when a case of that module also fails, or is a
        known failure, the assertion is not reported on its own.

@@ -87,3 +87,43 @@ hang.
        in ``make mutants``.
      - The flow pairs the denoise unit's registers by name and proves each of
        its 3,316 partitions. A miter of the two copies did not finish.
+   * - The RAM FIFO checker's assertion at line 92 fails in the encoder's
+       SIDE and OUT burst error tests (``test_errors.test_side_slverr_resume``,
+       ``test_side_decerr_abort``, ``test_out_slverr_resume`` and
+       ``test_out_decerr_abort``), although every checked outcome of those
+       tests is as specified.
+     - Not yet explained. The failure shows in the run's log only, because
+       the module also holds known failures (see the entry on assertions
+       below).
+   * - After an encoder stream overflow and an abort, the next pushed frame
+       is accepted but never starts (``test_errors.test_overflow_offsets``,
+       ``test_overflow_abort_push_again``).
+     - Seen on the RTL. The overflow itself is reported as specified.
+   * - The encoder's ``PERF_CYCLES`` is 6 cycles longer than the span from a
+       frame's first read request to its last write response
+       (``test_perf.test_counters``).
+     - The specification counts exactly that span.
+   * - The encoder stream checker's byte count assertion (``a_byte_count``)
+       fails in ``test_frames`` (in ``test_vector_phases_and_reach``,
+       ``test_qp_offsets_at_extremes``,
+       ``test_skip_runs_at_slice_and_frame_end`` and
+       ``test_random_sequences``), although every stream, REC plane and done
+       record of those tests equals the model's.
+     - Not yet explained. The regression fails the module's run
+       (``enc_top_frames.<exit 1>``), which the known failures list cannot
+       name, so ``make test`` fails on it.
+   * - A concurrent assertion that fails in a cocotb module marks the run,
+       not a test case, so when a case of that module also fails, or is a
+       known failure, the assertion is not reported on its own.
+     - The regression script adds an exit-code failure only when every case
+       passed.
+   * - The encoder's 640x360 throughput tests, its 2,048-wide frame and its
+       read footprint at 640x360 run in the long tier only
+       (``make test-all``).
+     - Each takes the default simulator many minutes per frame.
+   * - The encoder tests bound ``ERR_MB`` by the MB rows of the failing
+       range only, and no test makes the cycle-level requests that meet in
+       the specification's table (a push in the cycle of a take, an error on
+       a frame's last write response, two error responses in one cycle).
+     - These need a memory model and a register master that place an event
+       in a given cycle, which the testbench does not have yet.

@@ -79,7 +79,7 @@ Frames
      - ``test_frames.test_idr_p_i_p``
    * - The smallest frame, 16x16
      - ``test_frames.test_smallest_frame``
-   * - I16x16 modes, I4x4 and three or more chroma modes, with
+   * - Every I16x16 and chroma intra mode, and I4x4, with
        ``MODE_ENABLE`` intra settings
      - ``test_frames.test_intra_modes``
    * - The last MB column with an intra neighbour D (design review ENC-3)
@@ -173,8 +173,9 @@ frame must match the model, or aborts, and a new IDR frame must match.
      - ``test_errors.test_abort_mid_frame``
    * - Abort while idle with two frames queued
      - ``test_errors.test_abort_idle``
-   * - Reset inside a write burst with reads outstanding, an access in the
-       first cycle after it, then a frame
+   * - Reset of a 128x64 P frame with a write burst open or unanswered and
+       two reads outstanding, an access in the first cycle after it, then a
+       frame
      - ``test_errors.test_reset_mid_frame``
    * - Overflow, an OUT SLVERR and an abort while the stream buffer is full
        (design review ENC-6)
@@ -210,3 +211,8 @@ write response.
        the model, and counters held while idle
      - exact
      - ``test_perf.test_counters``
+
+The long tier (``make test-all``, entry ``enc_top_perf_long``) measured 732.5
+cycles per MB for the I frame (673,864 cycles, every MB I4x4) and 727.4 for
+the P frame (669,222 cycles, 918 P_L0_16x16 and 2 I4x4 MBs). Both frames
+matched the model, and the I frame also matched the decoder.

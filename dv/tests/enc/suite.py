@@ -55,11 +55,8 @@ TOP_CHECKERS = ["dv/checkers/sqb_ram_fifo_chk.sv", "dv/checkers/sqb_ram_fifo_bin
 
 def top_checkers():
     """Every encoder checker and bind file, and the RAM FIFO checker"""
-    from pathlib import Path
-
-    root = Path(__file__).resolve().parents[3]
-    folder = root / "dv" / "tests" / "enc" / "checkers"
-    return sorted(str(f.relative_to(root)) for f in folder.glob("sqb_enc_*.sv")) + TOP_CHECKERS
+    folder = ROOT / "dv" / "tests" / "enc" / "checkers"
+    return sorted(str(f.relative_to(ROOT)) for f in folder.glob("sqb_enc_*.sv")) + TOP_CHECKERS
 
 
 def top(name, **options):
@@ -82,7 +79,8 @@ ENC_SUITE += [
     top("errors"),
     top("perf"),
     top("narrow", filelists=["rtl/sqb_enc_narrow.f", "rtl/macro_models.f"]),
-    dict(top("perf", env=["ENC_LONG=1"], tier="long", timeout=7200), name="enc_top_perf_long"),
+    dict(top("perf", env=["ENC_LONG=1", "COCOTB_TEST_FILTER=test_throughput_"], tier="long", timeout=7200),
+         name="enc_top_perf_long"),
     dict(top("frames", env=["ENC_LONG=1", "COCOTB_TEST_FILTER=test_long_"], tier="long", timeout=7200),
          name="enc_top_frames_long"),
 ]

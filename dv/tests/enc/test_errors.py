@@ -7,7 +7,7 @@ from sqbtb.regs import Resp
 from encmodel import I_FRAME, IDR, P_FRAME
 from enctb import (STREAMS, H, check_frame, describe, make_job, open_bench, place, predict, push_accepted,
                    read_stream, run_jobs, verify)
-from enctb.frames import GUARD, load_reference
+from enctb.frames import GUARD, first_byte_difference, load_reference
 from enctb.scenes import noise, regs, side_for, texture
 from enctb.steps import collect_records
 
@@ -15,16 +15,15 @@ WIDTH, HEIGHT = 48, 32
 COUNT = (WIDTH // 16) * (HEIGHT // 16)
 
 
-def victim(bench, allocator, seed, frame_id, **fields):
+def victim(bench, allocator, seed, frame_id, width=WIDTH, height=HEIGHT):
     """A P frame with side information on a reference loaded from sample arrays"""
-    side = side_for(WIDTH, HEIGHT)
+    side = side_for(width, height)
     side["flags"] = 1
     side["mv_x"] = 5
     side["mv_y"] = -3
-    settings = dict(frame_type=P_FRAME, frame_num=1, width=WIDTH, height=HEIGHT, side_enable=True)
-    settings.update(fields)
-    job = make_job(regs(**settings), texture(WIDTH, HEIGHT, seed), frame_id, side=side,
-                   ref=texture(WIDTH, HEIGHT, seed + 1))
+    settings = dict(frame_type=P_FRAME, frame_num=1, width=width, height=height, side_enable=True)
+    job = make_job(regs(**settings), texture(width, height, seed), frame_id, side=side,
+                   ref=texture(width, height, seed + 1))
     load_reference(bench, job, allocator)
     return place(bench, job, allocator, ref_planes=job.ref_planes)
 
@@ -55,6 +54,13 @@ async def wait_error(bench, timeout=400_000):
     return pending
 
 
+def reads_of(bench, job):
+    """Read bursts of a frame's source planes"""
+    spans = [(job.src.luma, job.src.luma + job.src.stride * job.height),
+             (job.src.chroma, job.src.chroma + job.src.stride * job.height // 2)]
+    return len([b for b in bench.dram.reads if any(low <= b.address < high for low, high in spans)])
+
+
 async def quiet_for(bench, cycles):
     """No request is issued for cycles cycles"""
     reads, writes = len(bench.ar_starts), bench.aw_requests
@@ -64,7 +70,7 @@ async def quiet_for(bench, cycles):
 
 async def burst_error(dut, stream, resp, then, seed):
     """An error on one stream in mid-frame, then RESUME (queued frame runs) or ABORT and an IDR frame"""
-    bench, rng, allocator = await open_bench(dut, seed)
+    bench, rng, allocator = await open_bench(dut, seed, watchdog=150_000)
     previous = await bench.done_record()
     failing = victim(bench, allocator, seed, 0x10)
     queued = independent(bench, allocator, seed + 2, 0x11)
@@ -110,7 +116,10 @@ async def burst_error(dut, stream, resp, then, seed):
     pending = await bench.wait_interrupt(H.INT_ABORT_DONE, timeout=10_000)
     assert not pending & H.INT_FRAME_ERROR, "abort while halted raised FRAME_ERROR"
     status = await bench.status()
-    assert status == {"BUSY": False, "HALTED": False, "ABORTING": False, "QUEUE_LEVEL": 0}, f"STATUS {status}"
+    await ClockCycles(dut.clk, 2000)
+    queued_reads = reads_of(bench, queued)
+    assert status == {"BUSY": False, "HALTED": False, "ABORTING": False, "QUEUE_LEVEL": 0} and not queued_reads, \
+        f"STATUS {status} after ABORT_DONE, and the emptied frame read {queued_reads} source bursts"
     await quiet_for(bench, 1000)
     fresh = independent(bench, allocator, seed + 3, 0x12, frame_type=IDR)
     bench.dram.reads.clear()
@@ -177,7 +186,8 @@ async def check_overflow(bench, job, out_size):
     done_bytes = await bench.read("DONE_BYTES")
     assert done_bytes == out_size, f"DONE_BYTES {done_bytes} after an overflow at OUT_SIZE {out_size}"
     written = read_stream(bench, job, out_size)
-    assert written == job.expected.stream[:out_size], "the stream below OUT_SIZE differs from the model"
+    difference = first_byte_difference(written, job.expected.stream)
+    assert written == job.expected.stream[:out_size], f"the stream below OUT_SIZE {out_size} differs at {difference}"
     tail = bench.dram.fetch(job.out_base + out_size, 256)
     assert tail == bytes([GUARD]) * 256, f"bytes written at or past OUT_BASE + OUT_SIZE ({out_size})"
     status = await bench.status()
@@ -261,9 +271,7 @@ async def test_abort_mid_frame(dut):
     status = await bench.status()
     assert status == {"BUSY": False, "HALTED": False, "ABORTING": False, "QUEUE_LEVEL": 0}, f"STATUS {status}"
     assert bench.reads_outstanding() == 0 and bench.writes_outstanding() == 0, "bursts outstanding after abort"
-    src = queued.src
-    assert not [b for b in bench.dram.reads if src.luma <= b.address < src.chroma + src.stride * HEIGHT], \
-        "the queued frame read its source"
+    assert not reads_of(bench, queued), "the queued frame read its source"
     await quiet_for(bench, 1000)
     fresh = independent(bench, allocator, 232, 0x42, frame_type=IDR)
     bench.dram.reads.clear()
@@ -299,12 +307,12 @@ async def test_abort_idle(dut):
 async def test_reset_mid_frame(dut):
     """Reset with bursts outstanding, an access in the first cycle after it, then a clean frame"""
     bench, rng, allocator = await open_bench(dut, 250)
-    running = victim(bench, allocator, 250, 0x60)
+    running = victim(bench, allocator, 250, 0x60, width=128, height=64)
     queued = independent(bench, allocator, 251, 0x61)
     await push_accepted(bench, running)
     await push_accepted(bench, queued)
-    outstanding = await bench.wait_mid_traffic(reads=2)
-    bench.log.info("reset inside a write burst with %d reads outstanding", outstanding)
+    reads, writes = await bench.wait_mid_traffic(reads=2)
+    bench.log.info("reset with %d read and %d write bursts outstanding", reads, writes)
     value, resp, first = await bench.reset_with_access()
     assert (value, resp) == (H.ID_VALUE, Resp.OKAY), f"first read after reset: 0x{value:08x} {Resp(resp).name}"
     assert first <= 1, f"the first read started {first} cycles after the release"

@@ -15,6 +15,8 @@ ROOT = HERE.parent.parent
 BUILD = ROOT / "build" / "formal"
 HDR_HERE = ROOT / "dv" / "tests" / "hdr" / "formal"
 HDR_BUILD = ROOT / "build" / "formal_hdr"
+ENC_HERE = ROOT / "dv" / "tests" / "enc" / "formal"
+ENC_BUILD = ROOT / "build" / "formal_enc"
 
 # Proof file, task, and what a pass means
 PROOFS = [
@@ -43,10 +45,16 @@ HDR_PROOFS = [
     ("sqb_hdr_stats_read.sby", "cover", "covered"),
 ]
 
+ENC_PROOFS = [
+    ("sqb_enc_dma_rd.sby", "reads", "proved"),
+    ("sqb_enc_dma_rd.sby", "cover", "covered"),
+]
+
 # Proof folder, build folder and proofs of each block
 BLOCKS = {
     "bnn": (HERE, BUILD, PROOFS),
     "hdr": (HDR_HERE, HDR_BUILD, HDR_PROOFS),
+    "enc": (ENC_HERE, ENC_BUILD, ENC_PROOFS),
 }
 
 

@@ -91,3 +91,19 @@ hang.
        in ``make mutants``.
      - The flow pairs the denoise unit's registers by name and proves each of
        its 3,316 partitions. A miter of the two copies did not finish.
+   * - The encoder frame order proof fails (``make formal BLOCK=enc``,
+       ``sqb_enc_order_order_bmc``). An abort or a stream overflow moves frame
+       control to teardown, and in that first teardown cycle the write DMA can
+       still issue a stream burst. The teardown ends on idle flags taken before
+       the burst's address appeared, so the next frame can start and read
+       while that burst waits for its response.
+     - The write DMA blocks new bursts a cycle after the teardown starts, and
+       frame control samples its idle flag two cycles late. The RTL is not yet
+       fixed.
+   * - The encoder write DMA burst properties are checked to depth 14 only,
+       and the frame order properties to depth 20 (``make formal BLOCK=enc``).
+     - An unbounded run of the write DMA did not finish in 10 minutes, and the
+       bounded check slows sharply past depth 14. At depth 14 at most seven
+       bursts can be outstanding, so the limit of 16 is checked only by the
+       assertions in simulation. A frame that completes normally needs about
+       60 cycles, so the order check reaches aborted and failed frames only.

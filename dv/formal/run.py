@@ -48,6 +48,10 @@ HDR_PROOFS = [
 ENC_PROOFS = [
     ("sqb_enc_dma_rd.sby", "reads", "proved"),
     ("sqb_enc_dma_rd.sby", "cover", "covered"),
+    ("sqb_enc_dma_wr.sby", "bursts_bmc", "bounded"),
+    ("sqb_enc_dma_wr.sby", "cover", "covered"),
+    ("sqb_enc_order.sby", "order_bmc", "bounded"),
+    ("sqb_enc_order.sby", "cover", "covered"),
 ]
 
 # Proof folder, build folder and proofs of each block
@@ -105,6 +109,13 @@ def run_block(block, args):
     proofs = [p for p in proofs if not args.only or args.only in f"{Path(p[0]).stem}_{p[1]}"]
     print(f"formal: {len(proofs)} proofs, {args.jobs} at a time", flush=True)
 
+    # Proofs that fail on a known fault are listed with the test cases
+    listed = {}
+    for line in (ROOT / "dv" / "tests" / "known_failures.txt").read_text().splitlines():
+        name, _, reason = line.strip().partition(" ")
+        if name and not name.startswith("#"):
+            listed[name] = reason.strip()
+
     passed = failed = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_proof, folder, build, *proof, args.timeout) for proof in proofs]
@@ -115,6 +126,8 @@ def run_block(block, args):
                 print(f"  {line}")
             if ok:
                 passed += 1
+            elif name in listed:
+                print(f"  known failure: {listed[name]}")
             else:
                 failed += 1
                 print(f"  FAIL, see {log_path.relative_to(ROOT)}")

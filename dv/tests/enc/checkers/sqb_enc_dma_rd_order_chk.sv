@@ -26,7 +26,7 @@ module sqb_enc_dma_rd_order_chk
   logic [4:0] tail;
   logic [2:0] expected;
 
-  assign r_take = m_axi_rvalid && m_axi_rready;
+  assign r_take   = m_axi_rvalid && m_axi_rready;
   assign expected = destinations[head];
 
   // Count bursts from their address to their last beat
@@ -83,6 +83,7 @@ module sqb_enc_dma_rd_order_chk
   assert property (@(posedge clk) disable iff (!rst_n) r_take && dropping |-> routed == '0);
 
   a_rd_route_dest :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      r_take && !dropping |-> $onehot(routed) && head != tail && routed == expected);
+  assert property (@(posedge clk) disable iff (!rst_n) r_take && !dropping |-> $onehot(
+      routed
+  ) && head != tail && routed == expected);
 endmodule

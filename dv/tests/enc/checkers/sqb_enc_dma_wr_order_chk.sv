@@ -31,7 +31,7 @@ module sqb_enc_dma_wr_order_chk
 
   assign aw_new = m_axi_awvalid && !aw_waiting;
   assign w_take = m_axi_wvalid && m_axi_wready;
-  assign owed = (head != tail) || aw_new;
+  assign owed   = (head != tail) || aw_new;
 
   // Keep the length of every presented burst in order, and count the beats of the head burst
   always_ff @(posedge clk) begin
@@ -44,14 +44,14 @@ module sqb_enc_dma_wr_order_chk
       in_burst <= 1'b0;
       waited <= '0;
     end else begin
-      aw_waiting <= m_axi_awvalid && !m_axi_awready;
+      aw_waiting  <= m_axi_awvalid && !m_axi_awready;
       writes_open <= writes_open + OPEN_W'(aw_new) - OPEN_W'(m_axi_bvalid && m_axi_bready);
       if (aw_new) begin
         lengths[tail] <= m_axi_awlen;
         tail <= tail + 5'd1;
       end
       if (w_take) begin
-        in_burst <= !m_axi_wlast;
+        in_burst   <= !m_axi_wlast;
         beat_index <= m_axi_wlast ? '0 : beat_index + 8'd1;
         if (m_axi_wlast && head != tail) begin
           head <= head + 5'd1;

@@ -28,13 +28,13 @@ module sqb_enc_top_order_chk (
   // Count writes without their response, and those presented before the latest frame start
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ar_waiting <= 1'b0;
-      aw_waiting <= 1'b0;
+      ar_waiting  <= 1'b0;
+      aw_waiting  <= 1'b0;
       writes_open <= '0;
-      old_writes <= '0;
+      old_writes  <= '0;
     end else begin
-      ar_waiting <= m_axi_arvalid && !m_axi_arready;
-      aw_waiting <= m_axi_awvalid && !m_axi_awready;
+      ar_waiting  <= m_axi_arvalid && !m_axi_arready;
+      aw_waiting  <= m_axi_awvalid && !m_axi_awready;
       writes_open <= writes_open + OPEN_W'(aw_new) - OPEN_W'(b_take);
       if (start) begin
         old_writes <= writes_open + OPEN_W'(aw_new) - OPEN_W'(b_take);

@@ -249,8 +249,8 @@ module sqb_enc_dma_rd_formal
       h_rd_tags : assert (u_dma_rd.tag_count == u_dma_rd.outstanding);
       h_rd_waiting : assert (!ar_waiting || m_axi_arvalid);
       h_rd_blocked : assert (dropping == u_dma_rd.blocked);
-      h_rd_following : assert (!following || (followed - finished) < OPEN_W'(reads_open) +
-                                              OPEN_W'(m_axi_arvalid));
+      h_rd_following :
+      assert (!following || (followed - finished) < OPEN_W'(reads_open) + OPEN_W'(m_axi_arvalid));
       h_rd_order : assert (issued - finished == OPEN_W'(u_dma_rd.outstanding));
     end
   end
@@ -258,7 +258,8 @@ module sqb_enc_dma_rd_formal
   // Reach a routed beat of a followed burst behind another burst, and the drop after an error
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      c_rd_route_dest : cover (r_take && following && finished == followed && followed != '0 &&
+      c_rd_route_dest :
+      cover (r_take && following && finished == followed && followed != '0 &&
                                !dropping && followed_dest[2]);
       c_rd_dropped : cover (r_take && dropping && reads_open > OPEN_W'(1));
       c_rd_full : cover (reads_open == OPEN_W'(MAX_OUTSTANDING));

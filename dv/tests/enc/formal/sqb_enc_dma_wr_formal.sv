@@ -201,10 +201,8 @@ module sqb_enc_dma_wr_formal
     end
   end
 
-  // Frame control starts a frame only on an idle DMA, and only a stopped frame can leave beats
-  // in the stream buffer, with a frame of one to four macroblock
-  // columns; mode decision starts rows only with space and commits only after its rows; the
-  // stream ends once; the memory responds only to bursts whose data is complete
+  // Keep to the rules of frame control, mode decision, the stream buffer and the memory. Only a
+  // frame that was stopped or failed can leave beats in the stream buffer at the next start.
   always_comb begin
     if (rst_n && start) begin
       a_start_idle : assume (err.idle && !stop && !rows_started);
@@ -274,7 +272,7 @@ module sqb_enc_dma_wr_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_burst <= 1'b0;
-      waited <= '0;
+      waited   <= '0;
     end else begin
       if (w_take) begin
         in_burst <= !m_axi_wlast;

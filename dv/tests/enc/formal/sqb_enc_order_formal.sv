@@ -393,8 +393,8 @@ module sqb_enc_order_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wrote <= 1'b0;
-      frames <= '0;
+      wrote   <= 1'b0;
+      frames  <= '0;
       aborted <= 1'b0;
     end else begin
       if (aw_new) begin

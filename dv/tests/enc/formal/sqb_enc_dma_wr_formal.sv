@@ -187,9 +187,18 @@ module sqb_enc_dma_wr_formal
     end
   end
 
-  // Note a teardown or an error response since the frame start
+  // Note the first frame start, and a teardown or an error response since the latest
+  logic started;
   logic torn_down;
   logic failed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+    end else if (start) begin
+      started <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
@@ -201,8 +210,9 @@ module sqb_enc_dma_wr_formal
     end
   end
 
-  // Keep to the rules of frame control, mode decision, the stream buffer and the memory. Only a
-  // frame that was stopped or failed can leave beats in the stream buffer at the next start.
+  // Keep to the rules of frame control, mode decision, the stream buffer and the memory. Rows and
+  // beats arrive only after a frame start, and only a frame that was stopped or failed can leave
+  // beats in the stream buffer at the next start.
   always_comb begin
     if (rst_n && start) begin
       a_start_idle : assume (err.idle && !stop && !rows_started);
@@ -213,13 +223,13 @@ module sqb_enc_dma_wr_formal
     end
     if (rst_n && rec_valid) begin
       a_rec_space : assume (rows_started || rec.space);
-      a_rec_one : assume (!rec_commit && !start);
+      a_rec_one : assume (!rec_commit && !start && started);
     end
     if (rst_n && rec_commit) begin
-      a_rec_commit : assume (rows_started && !start);
+      a_rec_commit : assume (rows_started && !start && started);
     end
     if (rst_n && stream_push) begin
-      a_stream_room : assume (int'(level) < STREAM_BEATS && !final_beat && !start);
+      a_stream_room : assume (int'(level) < STREAM_BEATS && !final_beat && !start && started);
     end
     if (rst_n && m_axi_bvalid) begin
       a_response_owed : assume (responses_owed != '0);

@@ -100,10 +100,12 @@ hang.
      - The write DMA blocks new bursts a cycle after the teardown starts, and
        frame control samples its idle flag two cycles late. The RTL is not yet
        fixed.
-   * - The encoder write DMA burst properties are checked to depth 14 only,
+   * - The encoder write DMA burst properties are checked to depth 17 only,
        and the frame order properties to depth 20 (``make formal BLOCK=enc``).
      - An unbounded run of the write DMA did not finish in 10 minutes, and the
-       bounded check slows sharply past depth 14. At depth 14 at most seven
-       bursts can be outstanding, so the limit of 16 is checked only by the
-       assertions in simulation. A frame that completes normally needs about
-       60 cycles, so the order check reaches aborted and failed frames only.
+       bounded check slows sharply past depth 17. Within 17 cycles fewer than
+       nine bursts can be outstanding, so the limit of 16 is checked only by
+       the assertions in simulation. A frame that completes normally takes
+       more than 48 cycles, because the write DMA issues its 24 row bursts at
+       most one every two cycles, so the order check reaches aborted and
+       failed frames only.

@@ -1,11 +1,11 @@
-# Bounded at 14 cycles, because the unbounded run did not finish in 10 minutes
+# Bounded at 17 cycles, because the unbounded run did not finish in 10 minutes
 [tasks]
 bursts_bmc
 cover
 
 [options]
 bursts_bmc: mode bmc
-bursts_bmc: depth 14
+bursts_bmc: depth 17
 cover: mode cover
 cover: depth 24
 

@@ -9,7 +9,7 @@ bind sqb_enc_dma_rd sqb_enc_dma_rd_order_chk u_dma_rd_order_chk (
     .routed       ({rd_side.rsp_valid, rd_src.rsp_valid, rd_win.rsp_valid}),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
-    .m_axi_rresp  (m_axi_rresp),
+    .rresp_error  (m_axi_rresp[1]),
     .m_axi_rlast  (m_axi_rlast),
     .m_axi_rvalid (m_axi_rvalid),
     .m_axi_rready (m_axi_rready)

@@ -11,7 +11,7 @@ module sqb_enc_dma_rd_order_chk
     input logic [2:0] routed,
     input logic m_axi_arvalid,
     input logic m_axi_arready,
-    input logic [1:0] m_axi_rresp,
+    input logic rresp_error,
     input logic m_axi_rlast,
     input logic m_axi_rvalid,
     input logic m_axi_rready
@@ -43,7 +43,7 @@ module sqb_enc_dma_rd_order_chk
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       dropping <= 1'b0;
-    end else if (stop || (r_take && m_axi_rresp[1])) begin
+    end else if (stop || (r_take && rresp_error)) begin
       dropping <= 1'b1;
     end
   end

@@ -31,6 +31,9 @@ PROOFS = [
 HDR_PROOFS = [
     ("sqb_hdr_ctrl.sby", "order", "proved"),
     ("sqb_hdr_ctrl.sby", "cover", "covered"),
+    ("sqb_hdr_order.sby", "reads", "proved"),
+    ("sqb_hdr_order.sby", "writes", "proved"),
+    ("sqb_hdr_order.sby", "cover", "covered"),
     ("sqb_hdr_dma_wr.sby", "bursts", "proved"),
     ("sqb_hdr_dma_wr.sby", "frame", "proved"),
     ("sqb_hdr_dma_wr.sby", "cover", "covered"),
@@ -46,6 +49,11 @@ HDR_PROOFS = [
 ]
 
 ENC_PROOFS = [
+    ("sqb_enc_stream.sby", "bytes", "proved"),
+    ("sqb_enc_stream.sby", "cover", "covered"),
+    ("sqb_enc_cavlc.sby", "once", "proved"),
+    ("sqb_enc_cavlc.sby", "order_bmc", "bounded"),
+    ("sqb_enc_cavlc.sby", "cover", "covered"),
     ("sqb_enc_dma_rd.sby", "reads", "proved"),
     ("sqb_enc_dma_rd.sby", "cover", "covered"),
     ("sqb_enc_dma_wr.sby", "bursts_bmc", "bounded"),

@@ -104,6 +104,13 @@ module sqb_enc_decide_intra
   logic i4_rec_seen;
   logic i4_lvl_seen;
   logic tq_i4_valid;
+  logic [15:0][SAMPLE_W-1:0] source_block;
+  logic diff_valid;
+  logic [TAG_W-1:0] diff_tag;
+  logic signed [15:0][8:0] diff_block;
+  logic cost_valid;
+  logic [3:0] cost_mode;
+  logic [COST_W-1:0] cost_value;
 
   // SATD of rows and blocks
   logic band2_valid;
@@ -167,15 +174,8 @@ module sqb_enc_decide_intra
   assign tq_pred = i4_preds[i4_best_mode];
 
   always_comb begin
-    logic [1:0] x;
-    logic [1:0] y;
-    x = block_x(i4_block);
-    y = block_y(i4_block);
-    for (int row = 0; row < 4; row++) begin
-      for (int column = 0; column < 4; column++) begin
-        tq_residual[4*row+column] = 9'({1'b0, source_luma[4*y+2'(row)][4*x+2'(column)]}) -
-            9'({1'b0, i4_preds[i4_best_mode][4*row+column]});
-      end
+    for (int index = 0; index < 16; index++) begin
+      tq_residual[index] = 9'({1'b0, source_block[index]}) - 9'({1'b0, tq_pred[index]});
     end
   end
 
@@ -238,24 +238,33 @@ module sqb_enc_decide_intra
       .out_tag   (blocks2_tag)
   );
 
-  always_comb begin
+  // Source of the current 4x4 block, gathered once the block starts
+  always_ff @(posedge clk) begin
     logic [1:0] x;
     logic [1:0] y;
     x = block_x(i4_block);
     y = block_y(i4_block);
-    satd2_in_valid = blocks2_valid;
-    satd2_in = blocks2;
-    satd2_in_tag = blocks2_tag;
-    if (intra_state == INTRA_I4_REQUEST && pred_valid) begin
-      satd2_in_valid = 1'b1;
-      satd2_in_tag   = TAG_W'(TAG_I4) + TAG_W'(i4_rx_mode);
-      for (int row = 0; row < 4; row++) begin
-        for (int column = 0; column < 4; column++) begin
-          satd2_in[4*row+column] = 9'({1'b0, source_luma[4*y+2'(row)][4*x+2'(column)]}) -
-              9'({1'b0, pred_data[(4*row+column)*SAMPLE_W+:SAMPLE_W]});
-        end
+    for (int row = 0; row < 4; row++) begin
+      for (int column = 0; column < 4; column++) begin
+        source_block[4*row+column] <= source_luma[4*y+2'(row)][4*x+2'(column)];
       end
     end
+  end
+
+  // Difference of each I4x4 prediction, registered ahead of the SATD unit
+  always_ff @(posedge clk) begin
+    diff_valid <= (intra_state == INTRA_I4_REQUEST) && pred_valid && rst_n && !flush;
+    diff_tag   <= TAG_W'(TAG_I4) + TAG_W'(i4_rx_mode);
+    for (int index = 0; index < 16; index++) begin
+      diff_block[index] <= 9'({1'b0, source_block[index]}) -
+          9'({1'b0, pred_data[index*SAMPLE_W+:SAMPLE_W]});
+    end
+  end
+
+  always_comb begin
+    satd2_in_valid = blocks2_valid || diff_valid;
+    satd2_in = diff_valid ? diff_block : blocks2;
+    satd2_in_tag = diff_valid ? diff_tag : blocks2_tag;
   end
 
   sqb_enc_satd #(
@@ -355,17 +364,12 @@ module sqb_enc_decide_intra
             i4_avail[i4_rx_mode] <= pred_avail;
             i4_rx_mode <= i4_rx_mode + 4'd1;
           end
-          if (satd2_valid && satd2_tag >= TAG_W'(TAG_I4)) begin
-            logic [3:0] mode;
-            logic [COST_W-1:0] cost;
-            mode = 4'(satd2_tag - TAG_W'(TAG_I4));
-            cost = COST_W'(satd2) + COST_W'(lambda) * ((mode == i4_predicted) ? COST_W'(1) :
-                                                       COST_W'(4));
+          if (cost_valid) begin
             i4_satd_count <= i4_satd_count + 4'd1;
-            if (i4_avail[mode] && (!i4_best_found || cost < i4_best_cost)) begin
+            if (i4_avail[cost_mode] && (!i4_best_found || cost_value < i4_best_cost)) begin
               i4_best_found <= 1'b1;
-              i4_best_mode  <= mode;
-              i4_best_cost  <= cost;
+              i4_best_mode  <= cost_mode;
+              i4_best_cost  <= cost_value;
             end
             if (i4_satd_count == 4'(I4_MODES - 1)) begin
               intra_state <= INTRA_I4_CHOOSE;
@@ -437,6 +441,16 @@ module sqb_enc_decide_intra
         i16_satd[satd2_tag[1:0]]   <= i16_satd[satd2_tag[1:0]] + SATD_SUM_W'(satd2);
       end
     end
+  end
+
+  // Cost of each I4x4 mode as its SATD comes back, compared in the next cycle
+  always_ff @(posedge clk) begin
+    logic [3:0] mode;
+    mode = 4'(satd2_tag - TAG_W'(TAG_I4));
+    cost_valid <= satd2_valid && (satd2_tag >= TAG_W'(TAG_I4)) && rst_n && !flush;
+    cost_mode <= mode;
+    cost_value <= COST_W'(satd2) + ((mode == i4_predicted) ? COST_W'(lambda) :
+                                     COST_W'({lambda, 2'b00}));
   end
 
   // Best I16x16 mode, lowest SATD, ties to the lower mode, then its cost

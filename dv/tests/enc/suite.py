@@ -31,14 +31,76 @@ ENC_SUITE = [
         "kind": "pytest",
         "tests": "dv/tests/enc/model",
     },
-    # Transform unit, entropy coder and stream writer, each alone
+    # Transform unit, entropy coder and stream writer, each alone, and the coder and writer together
     {**unit("tq", "sqb_enc_tq_tb"), "random_init": "sqb_enc_tq"},
     {**unit("cavlc", "sqb_enc_cavlc_tb"), "random_init": "sqb_enc_cavlc_tb"},
     {**unit("stream", "sqb_enc_stream_tb"), "random_init": "sqb_enc_stream_tb"},
+    {
+        **unit("entropy", "sqb_enc_entropy_tb"),
+        "filelists": ["rtl/enc/enc.f", "dv/tests/enc/unit/entropy/entropy_tb.f", "rtl/macro_models.f"],
+        "sources": checkers("cavlc", "stream") + ["dv/tests/enc/unit/entropy/sqb_enc_entropy_tb.sv"],
+    },
     {
         "name": "enc_cavlc_writer",
         "block": "enc",
         "kind": "pytest",
         "tests": "dv/tests/enc/unit/cavlc/test_cavlc_ref.py",
     },
+]
+
+# Top-level tests: per-landing frames stay at 64x48 or below, larger frames run in the long tier
+TOP_FILES = ["rtl/sqb_enc_default.f", "rtl/macro_models.f"]
+TOP_CHECKERS = ["dv/checkers/sqb_ram_fifo_chk.sv", "dv/checkers/sqb_ram_fifo_bind.sv"]
+
+
+def top_checkers():
+    """Every encoder checker and bind file, and the RAM FIFO checker"""
+    from pathlib import Path
+
+    root = Path(__file__).resolve().parents[3]
+    folder = root / "dv" / "tests" / "enc" / "checkers"
+    return sorted(str(f.relative_to(root)) for f in folder.glob("sqb_enc_*.sv")) + TOP_CHECKERS
+
+
+def top(name, **options):
+    entry = {
+        "name": f"enc_top_{name}",
+        "block": "enc",
+        "tests": f"dv/tests/enc/test_{name}.py",
+        "top": "sqb_enc_top",
+        "filelists": TOP_FILES,
+        "sources": top_checkers(),
+        "random_init": "sqb_enc_top",
+    }
+    entry.update(options)
+    return entry
+
+
+ENC_SUITE += [
+    top("frames"),
+    top("host"),
+    top("errors"),
+    top("perf"),
+    top("narrow", filelists=["rtl/sqb_enc_narrow.f", "rtl/macro_models.f"]),
+    dict(top("perf", env=["ENC_LONG=1"], tier="long", timeout=7200), name="enc_top_perf_long"),
+    dict(top("frames", env=["ENC_LONG=1", "COCOTB_TEST_FILTER=test_long_"], tier="long", timeout=7200),
+         name="enc_top_frames_long"),
+]
+
+
+# Motion compensation with the reference window, and intra prediction, each with its units' checkers
+MC = {
+    "name": "enc_mc",
+    "block": "enc",
+    "tests": "dv/tests/enc/unit/mc/test_mc.py",
+    "top": "sqb_enc_mc_tb",
+    "filelists": ["rtl/enc/enc.f", "rtl/enc/refwin.f", "rtl/enc/mc.f", "rtl/macro_models.f"],
+    "sources": checkers("fetch", "refwin", "mc") + ["dv/tests/enc/unit/mc/sqb_enc_mc_tb.sv"],
+    "random_init": "sqb_enc_mc_tb",
+}
+
+ENC_SUITE += [
+    MC,
+    dict(MC, name="enc_mc_narrow", defines=["SQB_ENC_MAX_WIDTH=256"]),
+    {**unit("intra", "sqb_enc_intra_tb"), "random_init": "sqb_enc_intra_tb"},
 ]

@@ -21,6 +21,7 @@ module sqb_enc_dma_wr_formal
     // Stream buffer
     input logic stream_push,
     input logic stream_final,
+    input logic stream_overflow,
     input logic [AXI_DW-1:0] stream_data,
     input logic [AXI_STRBW-1:0] stream_strb,
     input logic stream_last,
@@ -102,6 +103,7 @@ module sqb_enc_dma_wr_formal
   // frame start empties it
   logic [LEVEL_W-1:0] level;
   logic final_beat;
+  logic overflow;
   logic stream_pop;
 
   assign stream_pop = out.beat_valid && out.beat_ready;
@@ -111,15 +113,20 @@ module sqb_enc_dma_wr_formal
   assign out.beat_data = stream_data;
   assign out.beat_strb = stream_strb;
   assign out.beat_last = stream_last;
+  assign out.overflow = overflow;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       level <= '0;
       final_beat <= 1'b0;
+      overflow <= 1'b0;
     end else begin
       level <= level + LEVEL_W'(stream_push) - LEVEL_W'(stream_pop);
       if (stream_final) begin
         final_beat <= 1'b1;
+      end
+      if (stream_overflow) begin
+        overflow <= 1'b1;
       end
     end
   end
@@ -230,6 +237,9 @@ module sqb_enc_dma_wr_formal
     end
     if (rst_n && stream_push) begin
       a_stream_room : assume (int'(level) < STREAM_BEATS && !final_beat && !start && started);
+    end
+    if (rst_n && stream_overflow) begin
+      a_stream_overflow : assume (started && !start);
     end
     if (rst_n && m_axi_bvalid) begin
       a_response_owed : assume (responses_owed != '0);

@@ -90,11 +90,12 @@ hang.
      - The flow pairs the denoise unit's registers by name and proves each of
        its 3,316 partitions. A miter of the two copies did not finish.
    * - The encoder frame order proof fails (``make formal BLOCK=enc``,
-       ``sqb_enc_order_order_bmc``). An abort or a stream overflow moves frame
-       control to teardown, and in that first teardown cycle the write DMA can
-       still issue a stream burst. The teardown ends on idle flags taken before
-       the burst's address appeared, so the next frame can start and read
-       while that burst waits for its response.
+       ``sqb_enc_order_order_bmc``). An abort moves frame control to teardown,
+       and in that first teardown cycle the write DMA can still issue a stream
+       burst. The teardown ends on idle flags taken before the burst's address
+       appeared, so the next frame can start and read while that burst waits
+       for its response. The frame start can also empty the stream buffer
+       while that burst still owes beats.
      - The write DMA blocks new bursts a cycle after the teardown starts, and
        frame control samples its idle flag two cycles late. The RTL is not yet
        fixed.

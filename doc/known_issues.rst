@@ -127,3 +127,22 @@ hang.
        a frame's last write response, two error responses in one cycle).
      - These need a memory model and a register master that place an event
        in a given cycle, which the testbench does not have yet.
+   * - The encoder frame order proof fails (``make formal BLOCK=enc``,
+       ``sqb_enc_order_order_bmc``). An abort moves frame control to teardown,
+       and in that first teardown cycle the write DMA can still issue a stream
+       burst. The teardown ends on idle flags taken before the burst's address
+       appeared, so the next frame can start and read while that burst waits
+       for its response. The frame start can also empty the stream buffer
+       while that burst still owes beats.
+     - The write DMA blocks new bursts a cycle after the teardown starts, and
+       frame control samples its idle flag two cycles late. The RTL is not yet
+       fixed.
+   * - The encoder write DMA burst properties are checked to depth 17 only,
+       and the frame order properties to depth 20 (``make formal BLOCK=enc``).
+     - An unbounded run of the write DMA did not finish in 10 minutes, and the
+       bounded check slows sharply past depth 17. Within 17 cycles fewer than
+       nine bursts can be outstanding, so the limit of 16 is checked only by
+       the assertions in simulation. A frame that completes normally takes
+       more than 48 cycles, because the write DMA issues its 24 row bursts at
+       most one every two cycles, so the order check reaches aborted and
+       failed frames only.

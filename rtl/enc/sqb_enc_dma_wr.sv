@@ -184,7 +184,8 @@ module sqb_enc_dma_wr
 
   // Row bursts of complete groups: sixteen luma rows, then eight chroma rows
   assign drain_last_group = ((GROUP_W + 1)'(drain_gx) == groups - (GROUP_W + 1)'(1));
-  assign rec_ready = (drain_seq != fill_seq) && !blocked;
+  // Nothing new issues from a teardown's first cycle on, before the blocked flag is set
+  assign rec_ready = (drain_seq != fill_seq) && !blocked && !frame.stop;
 
   always_ff @(posedge clk) begin
     if (!flush_n) begin
@@ -253,7 +254,7 @@ module sqb_enc_dma_wr
 
   // After an overflow the stream's bytes below OUT_SIZE still go out, unless a write failed
   assign drain_stream = out.overflow && !error_seen;
-  assign out_ready = (!blocked || drain_stream) && (available != '0) &&
+  assign out_ready = ((!blocked && !frame.stop) || drain_stream) && (available != '0) &&
       (OUT_LEVEL_W'(out_beats) <= available);
 
   always_ff @(posedge clk) begin

@@ -87,10 +87,12 @@ module sqb_ram_fifo_chk #(
   a_out_valid :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == (head_count != '0));
 
-  // Check a refused output entry stays until taken
+  // Check a refused output entry stays until taken. The sampled reset is in the antecedent too:
+  // a reset derived from logic (a flush) has ended when the disable condition is read after the
+  // clock edge, though it empties the FIFO at that edge.
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(
+      rst_n && out_valid && !out_ready |=> out_valid && $stable(
       out_data
   ));
 

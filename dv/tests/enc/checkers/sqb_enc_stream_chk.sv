@@ -85,17 +85,19 @@ module sqb_enc_stream_chk
       byte_valid && !byte_raw && (payload_bytes == 2'd3) && (last_byte == 8'h03)
       && (second_byte == 8'h00) && (third_byte == 8'h00) |-> byte_data <= 8'h03);
 
-  // Check the byte count equals the bytes written and never passes OUT_SIZE
+  // Check the byte count equals the bytes written and never passes OUT_SIZE. The frame start is
+  // an antecedent, not a disable condition: a disable condition is read after the clock edge's
+  // updates, when the start pulse has ended but the sampled count is still the last frame's.
   a_byte_count :
-  assert property (@(posedge clk) disable iff (!rst_n || start)
-      stream_bytes == pushed_bytes + AXI_AW'(fill));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !start |-> stream_bytes == pushed_bytes + AXI_AW'(fill));
 
   a_within_size :
-  assert property (@(posedge clk) disable iff (!rst_n || start) stream_bytes <= out_size);
+  assert property (@(posedge clk) disable iff (!rst_n) !start |-> stream_bytes <= out_size);
 
   a_stored_below_size :
-  assert property (@(posedge clk) disable iff (!rst_n || start)
-      byte_stored |-> stream_bytes < out_size);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !start && byte_stored |-> stream_bytes < out_size);
 
   // Check beats are held until taken, with contiguous strobes
   a_beat_held :
@@ -116,7 +118,7 @@ module sqb_enc_stream_chk
 
   // Check the flush follows the frame end, and overflow and flush exclude each other
   a_flush_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n || start) flushed |-> frame_end_taken);
+  assert property (@(posedge clk) disable iff (!rst_n) !start && flushed |-> frame_end_taken);
 
   a_flush_or_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !(flushed && overflow));

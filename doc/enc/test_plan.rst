@@ -173,7 +173,7 @@ frame must match the model, or aborts, and a new IDR frame must match.
      - ``test_errors.test_abort_mid_frame``
    * - Abort while idle with two frames queued
      - ``test_errors.test_abort_idle``
-   * - Reset inside a write burst with reads outstanding, an access in the
+   * - Reset at a write beat with a read outstanding, an access in the
        first cycle after it, then a frame
      - ``test_errors.test_reset_mid_frame``
    * - Overflow, an OUT SLVERR and an abort while the stream buffer is full

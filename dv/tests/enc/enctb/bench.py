@@ -163,16 +163,18 @@ class EncBench(AxilPort):
         self.clear_trace()
         return value, resp, first
 
-    async def wait_mid_traffic(self, reads=4, timeout=200_000):
-        """Wait for a cycle inside a write burst with reads read bursts outstanding"""
+    async def wait_mid_traffic(self, reads=4, inside_burst=True, timeout=200_000):
+        """Wait for a write beat, inside a burst if asked, with reads read bursts outstanding"""
         dut = self.dut
         for _ in range(timeout):
             await RisingEdge(dut.clk)
             await ReadOnly()
-            inside = high(dut.m_axi_wvalid) and high(dut.m_axi_wready) and not high(dut.m_axi_wlast)
+            beat = high(dut.m_axi_wvalid) and high(dut.m_axi_wready)
+            inside = beat and (not inside_burst or not high(dut.m_axi_wlast))
             if inside and self.reads_outstanding() >= reads:
                 return self.reads_outstanding()
-        raise AssertionError(f"no write beat with {reads} reads outstanding in {timeout} cycles")
+        raise AssertionError(f"no write beat with {reads} reads outstanding in {timeout} cycles "
+                             f"(inside a burst: {inside_burst})")
 
     # Watchdog
 

@@ -207,9 +207,11 @@ write response.
    * - Last write response to the next queued frame's first read request
      - 64 cycles
      - ``test_perf.test_frame_gap``
-   * - ``PERF_CYCLES`` against the measured span, ``PERF_DROPPED`` against
-       the model, and counters held while idle
-     - exact
+   * - ``PERF_CYCLES`` against the span from the first read request to the
+       last write response, ``PERF_DROPPED`` against the model, and counters
+       held while idle
+     - ``PERF_CYCLES`` from the span to the span plus 72 cycles (the
+       completion bound and the frame gap); the others exact
      - ``test_perf.test_counters``
 
 The long tier (``make test-all``, entry ``enc_top_perf_long``) measured 732.5

@@ -127,16 +127,6 @@ hang.
        a frame's last write response, two error responses in one cycle).
      - These need a memory model and a register master that place an event
        in a given cycle, which the testbench does not have yet.
-   * - The encoder frame order proof fails (``make formal BLOCK=enc``,
-       ``sqb_enc_order_order_bmc``). An abort moves frame control to teardown,
-       and in that first teardown cycle the write DMA can still issue a stream
-       burst. The teardown ends on idle flags taken before the burst's address
-       appeared, so the next frame can start and read while that burst waits
-       for its response. The frame start can also empty the stream buffer
-       while that burst still owes beats.
-     - The write DMA blocks new bursts a cycle after the teardown starts, and
-       frame control samples its idle flag two cycles late. The RTL is not yet
-       fixed.
    * - The encoder write DMA burst properties are checked to depth 17 only,
        and the frame order properties to depth 20 (``make formal BLOCK=enc``).
      - An unbounded run of the write DMA did not finish in 10 minutes, and the

@@ -411,7 +411,8 @@ module sqb_enc_stream
       if (byte_refused) begin
         overflow <= 1'b1;
       end
-      if (ep_flush) begin
+      // A frame end that reaches the packer after an overflow does not flush the stream
+      if (ep_flush && !overflow) begin
         flushed <= 1'b1;
       end
     end

@@ -46,7 +46,9 @@ module sqb_enc_dma_wr_order_chk
     end else begin
       aw_waiting  <= m_axi_awvalid && !m_axi_awready;
       writes_open <= writes_open + OPEN_W'(aw_new) - OPEN_W'(m_axi_bvalid && m_axi_bready);
-      if (aw_new) begin
+      // A single-beat burst whose beat goes with its address, with no burst owed before it, is
+      // complete at once and is not kept
+      if (aw_new && !(w_take && m_axi_wlast && (head == tail))) begin
         lengths[tail] <= m_axi_awlen;
         tail <= tail + 5'd1;
       end

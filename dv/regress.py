@@ -3,7 +3,6 @@
 
 import argparse
 import os
-import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
@@ -12,7 +11,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
+sys.path.insert(0, str(ROOT / "dv"))
 
+from jobs import job_count, run_measured  # noqa: E402
 from suite import SUITE  # noqa: E402
 
 
@@ -65,11 +66,7 @@ def run_entry(entry, sim, coverage=False):
     if results.exists():
         results.unlink()
     with open(log_path, "w") as log:
-        try:
-            code = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=entry.get("timeout", 1800)).returncode
-        except subprocess.TimeoutExpired:
-            code = "timeout"
+        code, _, cpu = run_measured(command, ROOT, log, timeout=entry.get("timeout", 1800))
     cases = []
     if results.exists():
         for case in ElementTree.parse(results).iter("testcase"):
@@ -81,13 +78,13 @@ def run_entry(entry, sim, coverage=False):
         cases.append((f"{entry['name']}.<run>", True))
     elif code != 0 and not any(bad for _, bad in cases):
         cases.append((f"{entry['name']}.<exit {code}>", True))
-    return entry["name"], cases, time.time() - start, log_path
+    return entry["name"], cases, time.time() - start, cpu, log_path
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--sim", default=os.environ.get("SIM", "default"), choices=["default", "verilator"])
-    parser.add_argument("--jobs", type=int, default=max(1, min(8, os.cpu_count() or 2)))
+    parser.add_argument("--jobs", type=int, default=job_count(), help="entries run at once (default: cores)")
     parser.add_argument("--only", help="run entries whose name contains this text")
     parser.add_argument("--tier", default="ci", help="ci or all")
     parser.add_argument("--block", default=os.environ.get("BLOCK", "all"), choices=["all", "bnn", "hdr", "enc"])
@@ -108,12 +105,15 @@ def main():
     print(f"regress: {len(entries)} entries on the {args.sim} simulator, {args.jobs} at a time", flush=True)
 
     passed = failed = known = 0
+    start = time.time()
+    cpu_total = 0.0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_entry, entry, entry.get("sim", args.sim), args.coverage)
                    for entry in entries]
         for future in futures:
-            name, cases, seconds, log_path = future.result()
-            print(f"regress: {name} ({seconds:.0f} s)", flush=True)
+            name, cases, seconds, cpu, log_path = future.result()
+            cpu_total += cpu
+            print(f"regress: {name} ({seconds:.0f} s, CPU {cpu:.0f} s)", flush=True)
             for case, bad in cases:
                 if bad and case in listed:
                     known += 1
@@ -125,6 +125,7 @@ def main():
                     passed += 1
                     note = " (listed as a known failure, now passes)" if case in listed else ""
                     print(f"  pass {case}{note}")
+    print(f"regress: wall {time.time() - start:.0f} s, CPU {cpu_total:.0f} s over the entries")
     if known:
         print(f"regress: {known} known failures, listed in doc/known_issues.rst")
     if passed + failed == 0:

@@ -3,12 +3,9 @@
 
 import argparse
 import csv
-import os
 import re
 import runpy
 import shutil
-import signal
-import subprocess
 import sys
 import threading
 import time
@@ -17,6 +14,10 @@ from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+
+from jobs import job_count, run_measured  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 COPIED = ("rtl", "dv", "tools")
@@ -121,72 +122,70 @@ def run_test(copy, row, timeout):
     try:
         command, name = test_command(copy, row)
     except (OSError, KeyError, ValueError) as error:
-        return "no-test", str(error)
+        return "no-test", str(error), 0.0
     for list_file in [copy / item for item in command if item.endswith(".f")]:
         if not list_file.exists():
-            return "no-test", f"missing {list_file.relative_to(copy)}"
+            return "no-test", f"missing {list_file.relative_to(copy)}", 0.0
     build = copy / "build" / "sim" / "default" / name
     results = build / "results.xml"
     sim_log = build / "sim.log"
     log_path = copy / "test.log"
     failed_pattern = re.compile(r"cocotb\.regression\s+\S+\.(\S+) failed")
-    start = time.time()
-    with open(log_path, "w") as log:
-        process = subprocess.Popen(command, cwd=copy, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        while True:
-            try:
-                code = process.wait(timeout=5)
-                break
-            except subprocess.TimeoutExpired:
-                pass
+    first_failure = []
 
-            # Stop at the first failed test, or at the wall-clock limit
-            text = sim_log.read_text(errors="replace") if sim_log.exists() else ""
-            failed = failed_pattern.findall(text)
-            if failed or time.time() - start > timeout:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                if failed:
-                    return "killed", f"by {failed[0]}"
-                return "timeout", f"over {timeout} s"
+    # Stop at the first failed test
+    def watch(_elapsed):
+        text = sim_log.read_text(errors="replace") if sim_log.exists() else ""
+        failed = failed_pattern.findall(text)
+        if failed:
+            first_failure.append(failed[0])
+            return "killed"
+        return None
+
+    with open(log_path, "w") as log:
+        code, _, cpu = run_measured(command, copy, log, timeout=timeout, poll=watch)
+    if code == "killed":
+        return "killed", f"by {first_failure[0]}", cpu
+    if code == "timeout":
+        return "timeout", f"over {timeout} s", cpu
     text = sim_log.read_text(errors="replace") if sim_log.exists() else ""
     started = "Running tests" in text
     if results.exists():
         failed = [case.get("name") for case in ElementTree.parse(results).iter("testcase")
                   if case.find("failure") is not None or case.find("error") is not None]
         if failed:
-            return "killed", "by " + ", ".join(failed[:3]) + (" ..." if len(failed) > 3 else "")
+            return "killed", "by " + ", ".join(failed[:3]) + (" ..." if len(failed) > 3 else ""), cpu
         if code != 0:
-            return "killed", f"simulator exited {code}"
-        return "survived", ""
+            return "killed", f"simulator exited {code}", cpu
+        return "survived", "", cpu
     if started:
-        return "killed", "simulation stopped during a test"
-    return "no-build", f"see {sim_log.relative_to(ROOT)}"
+        return "killed", "simulation stopped during a test", cpu
+    return "no-build", f"see {sim_log.relative_to(ROOT)}", cpu
 
 
 def run_baseline(suite, row, timeout):
     """Run one unit test without a mutant and time it."""
     start = time.time()
     copy = make_copy(f"base_{suite}")
-    result, detail = run_test(copy, row, timeout)
+    result, detail, cpu = run_test(copy, row, timeout)
     seconds = time.time() - start
     state = "passes" if result == "survived" else f"FAILS ({result} {detail})"
-    report(f"baseline: {suite} {state} [{seconds:.0f} s]")
-    return suite, result, seconds
+    report(f"baseline: {suite} {state} [{seconds:.0f} s, CPU {cpu:.0f} s]")
+    return suite, result, seconds, cpu
 
 
 def run_proof(row, table, timeout):
     """Run the row's equivalence proof; a failed, undecided or unfinished proof is no pass."""
     command = [sys.executable, str(ROOT / "dv" / "mutants" / "equiv" / "prove.py"), row["id"], "--table", table]
-    try:
-        proof = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                               timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return "timeout", f"equivalence proof over {timeout} s"
-    if proof.returncode == 0:
-        return "equivalent", "by its equivalence proof"
-    return "survived", "its equivalence proof fails"
+    log_path = WORK / f"proof_{row['id']}.log"
+    log_path.parent.mkdir(parents=True, exist_ok=True)
+    with open(log_path, "w") as log:
+        code, _, cpu = run_measured(command, ROOT, log, timeout=timeout)
+    if code == "timeout":
+        return "timeout", f"equivalence proof over {timeout} s", cpu
+    if code == 0:
+        return "equivalent", "by its equivalence proof", cpu
+    return "survived", f"its equivalence proof fails, see {log_path.relative_to(ROOT)}", cpu
 
 
 def run_row(row, baseline, timeout, table):
@@ -194,29 +193,29 @@ def run_row(row, baseline, timeout, table):
 
     # Rows proved equivalent are checked again by their proof, not by a test
     if row["result"] == "equivalent":
-        result, detail = run_proof(row, table, timeout)
-        return row, result, detail, time.time() - start
+        result, detail, cpu = run_proof(row, table, timeout)
+        return row, result, detail, time.time() - start, cpu
 
     base_result, base_seconds = baseline
     if base_result != "survived":
-        return row, "no-test", f"the unmutated {row['suite']} test does not pass ({base_result})", 0.0
+        return row, "no-test", f"the unmutated {row['suite']} test does not pass ({base_result})", 0.0, 0.0
     copy = make_copy(row["id"])
     note = apply_mutant(copy, row)
     if note is None:
-        return row, "line gone", "", time.time() - start
+        return row, "line gone", "", time.time() - start, 0.0
 
     # Allow a hung mutant a few times the clean run before calling a time-out
     limit = min(timeout, max(300, int(4 * base_seconds)))
-    result, detail = run_test(copy, row, limit)
+    result, detail, cpu = run_test(copy, row, limit)
     if result in ("killed", "survived"):
         shutil.rmtree(copy / "build", ignore_errors=True)
-    return row, result, (detail + note).strip(), time.time() - start
+    return row, result, (detail + note).strip(), time.time() - start, cpu
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default=str(TABLE), help="mutant table")
-    parser.add_argument("--jobs", type=int, default=4, help="mutants run at once")
+    parser.add_argument("--jobs", type=int, default=job_count(), help="mutants run at once (default: cores)")
     parser.add_argument("--only", nargs="*", default=[], help="mutant ids to run")
     parser.add_argument("--units", nargs="*", default=[], help="units whose mutants run")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit per test in seconds")
@@ -234,27 +233,36 @@ def main():
 
     # Check each unit test without a mutant, then start that unit's mutants
     by_suite = {}
+    proved = [row for row in chosen if row["result"] == "equivalent"]
     for row in chosen:
-        by_suite.setdefault(row["suite"], []).append(row)
+        if row not in proved:
+            by_suite.setdefault(row["suite"], []).append(row)
     results = {}
+    start = time.time()
+    cpu_total = 0.0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        pending = {pool.submit(run_baseline, suite, rows_of[0], args.timeout)
-                   for suite, rows_of in by_suite.items()}
+        # Start the proofs at once, since they need no baseline
+        table = str(Path(args.table).resolve())
+        pending = {pool.submit(run_row, row, None, args.timeout, table) for row in proved}
+        pending |= {pool.submit(run_baseline, suite, rows_of[0], args.timeout)
+                    for suite, rows_of in by_suite.items()}
         while pending:
             done, pending = wait(pending, return_when=FIRST_COMPLETED)
             for future in done:
                 outcome = future.result()
                 if isinstance(outcome[0], str):
-                    suite, result, seconds = outcome
-                    pending |= {pool.submit(run_row, row, (result, seconds), args.timeout,
-                                                 str(Path(args.table).resolve()))
+                    suite, result, seconds, cpu = outcome
+                    cpu_total += cpu
+                    pending |= {pool.submit(run_row, row, (result, seconds), args.timeout, table)
                                 for row in by_suite[suite]}
                     continue
-                row, result, detail, seconds = outcome
+                row, result, detail, seconds, cpu = outcome
+                cpu_total += cpu
                 results[row["id"]] = result
                 verdict = "pass" if result in ("killed", "equivalent") else "FAIL"
                 report(f"  {verdict} {row['id']} {row['unit']} {row['file']}:{row['line']} {result}"
-                       f"{' ' + detail if detail else ''} [{seconds:.0f} s]")
+                       f"{' ' + detail if detail else ''} [{seconds:.0f} s, CPU {cpu:.0f} s]")
+    report(f"mutants: wall {time.time() - start:.0f} s, CPU {cpu_total:.0f} s over the baselines, tests and proofs")
 
     if args.record:
         for row in rows:

@@ -4,7 +4,6 @@
 import argparse
 import os
 import re
-import subprocess
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
@@ -12,6 +11,10 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+
+from jobs import job_count, run_measured  # noqa: E402
+
 BUILD = ROOT / "build" / "formal"
 HDR_HERE = ROOT / "dv" / "tests" / "hdr" / "formal"
 HDR_BUILD = ROOT / "build" / "formal_hdr"
@@ -80,11 +83,7 @@ def run_proof(folder, build, sby_file, task, meaning, timeout):
     log_path = build / f"{name}.log"
     start = time.time()
     with open(log_path, "w") as log:
-        try:
-            code = subprocess.run(["sby", "-f", "-d", str(work), sby_file, task], cwd=folder,
-                                  stdout=log, stderr=subprocess.STDOUT, timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            code = "timeout"
+        code, _, cpu = run_measured(["sby", "-f", "-d", str(work), sby_file, task], folder, log, timeout=timeout)
     text = log_path.read_text(errors="replace")
     done = re.findall(r"DONE \((\w+), rc=(\d+)\)", text)
     status = done[-1][0] if done else "NO RESULT"
@@ -101,22 +100,37 @@ def run_proof(folder, build, sby_file, task, meaning, timeout):
         result = f"undecided after {timeout} s"
     else:
         result = f"{status} (exit {code})"
-    return name, passed, result, details, time.time() - start, log_path
+    return name, passed, result, details, time.time() - start, cpu, log_path
 
 
-def run_block(block, args):
-    """Run one block's proofs and return the pass and fail counts."""
-    folder, build, proofs = BLOCKS[block]
-    build.mkdir(parents=True, exist_ok=True)
-    proofs = [p for p in proofs if not args.only or args.only in f"{Path(p[0]).stem}_{p[1]}"]
-    print(f"formal: {len(proofs)} proofs, {args.jobs} at a time", flush=True)
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--jobs", type=int, default=job_count(), help="proofs run at once (default: cores)")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per proof")
+    parser.add_argument("--only", help="run proofs whose name contains this text")
+    parser.add_argument("--block", default=os.environ.get("BLOCK", "all"), choices=["all", *BLOCKS])
+    args = parser.parse_args()
+
+    # Gather the proofs of every selected block into one pool
+    blocks = list(BLOCKS) if args.block == "all" else [args.block]
+    work = []
+    for block in blocks:
+        folder, build, proofs = BLOCKS[block]
+        build.mkdir(parents=True, exist_ok=True)
+        work += [(block, folder, build, proof) for proof in proofs
+                 if not args.only or args.only in f"{Path(proof[0]).stem}_{proof[1]}"]
+    print(f"formal: {len(work)} proofs of {', '.join(blocks)}, {args.jobs} at a time", flush=True)
 
     passed = failed = 0
+    start = time.time()
+    cpu_total = 0.0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_proof, folder, build, *proof, args.timeout) for proof in proofs]
-        for future in futures:
-            name, ok, result, details, seconds, log_path = future.result()
-            print(f"formal: {name}: {result} ({seconds:.0f} s)", flush=True)
+        futures = [(block, pool.submit(run_proof, folder, build, *proof, args.timeout))
+                   for block, folder, build, proof in work]
+        for block, future in futures:
+            name, ok, result, details, seconds, cpu, log_path = future.result()
+            cpu_total += cpu
+            print(f"formal: {block} {name}: {result} ({seconds:.0f} s, CPU {cpu:.0f} s)", flush=True)
             for line in details:
                 print(f"  {line}")
             if ok:
@@ -124,26 +138,7 @@ def run_block(block, args):
             else:
                 failed += 1
                 print(f"  FAIL, see {log_path.relative_to(ROOT)}")
-    return passed, failed
-
-
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--jobs", type=int, default=3)
-    parser.add_argument("--timeout", type=int, default=1800, help="seconds per proof")
-    parser.add_argument("--only", help="run proofs whose name contains this text")
-    parser.add_argument("--block", default=os.environ.get("BLOCK", "all"), choices=["all", *BLOCKS])
-    args = parser.parse_args()
-
-    # Run the blocks one after the other
-    blocks = list(BLOCKS) if args.block == "all" else [args.block]
-    passed = failed = 0
-    for block in blocks:
-        if len(blocks) > 1:
-            print(f"formal: {block} block", flush=True)
-        block_passed, block_failed = run_block(block, args)
-        passed += block_passed
-        failed += block_failed
+    print(f"formal: wall {time.time() - start:.0f} s, CPU {cpu_total:.0f} s over the proofs")
     if passed + failed == 0:
         print("formal: no proof ran")
         failed = 1

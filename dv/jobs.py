@@ -95,7 +95,7 @@ def main():
         except ChildProcessError:
             break
     usage = os.times()
-    print(f"time: wall {time.time() - start:.0f} s, CPU {usage.children_user + usage.children_system:.0f} s",
+    print(f"time: {' '.join(sys.argv[2:])}: wall {time.time() - start:.0f} s, CPU {usage.children_user + usage.children_system:.0f} s",
           flush=True)
     return code
 

@@ -107,14 +107,16 @@ equiv:
 gate:
 	$(GATE_CMD)
 
-# Apply each planted fault of the selected blocks' mutant tables to a copy and run its unit test
-mutants: $(addprefix mutants-,$(BLOCKS))
+MUTANT_TABLE_bnn := dv/mutants/mutants.tsv
+MUTANT_TABLE_hdr := dv/tests/hdr/mutants.tsv
 
-mutants-bnn:
-	$(PYTHON) dv/mutants/run.py
+# Apply each planted fault of the selected blocks' mutant tables to a copy and run its unit test, with
+# the rows of every table in one pool
+mutants:
+	$(PYTHON) dv/mutants/run.py $(foreach block,$(BLOCKS),--table $(MUTANT_TABLE_$(block)))
 
-mutants-hdr:
-	$(PYTHON) dv/mutants/run.py --table dv/tests/hdr/mutants.tsv
+mutants-bnn mutants-hdr:
+	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE_$(@:mutants-%=%))
 
 # Run every proof of the selected blocks and fail on any failed, undecided or missing one
 formal:

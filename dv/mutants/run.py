@@ -214,7 +214,7 @@ def run_row(row, baseline, timeout, table):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--table", default=str(TABLE), help="mutant table")
+    parser.add_argument("--table", action="append", help="mutant table, once for each table to run together")
     parser.add_argument("--jobs", type=int, default=job_count(), help="mutants run at once (default: cores)")
     parser.add_argument("--only", nargs="*", default=[], help="mutant ids to run")
     parser.add_argument("--units", nargs="*", default=[], help="units whose mutants run")
@@ -222,14 +222,23 @@ def main():
     parser.add_argument("--record", action="store_true", help="write results into the table")
     args = parser.parse_args()
 
-    comments, rows = read_table(args.table)
-    chosen = [row for row in rows
-              if (not args.only or row["id"] in args.only) and (not args.units or row["unit"] in args.units)]
+    # Read every table; rows of all of them share one pool
+    tables = {}
+    chosen = []
+    for name in args.table or [str(TABLE)]:
+        table = str(Path(name).resolve())
+        comments, rows = read_table(table)
+        tables[table] = (comments, rows)
+        for row in rows:
+            if (not args.only or row["id"] in args.only) and (not args.units or row["unit"] in args.units):
+                row["table"] = table
+                chosen.append(row)
     if not chosen:
         print("mutants: no rows selected")
         print("0 passed, 1 failed")
         return 1
-    report(f"mutants: {len(chosen)} of {len(rows)} rows, {args.jobs} at a time")
+    total_rows = sum(len(rows) for _, rows in tables.values())
+    report(f"mutants: {len(chosen)} of {total_rows} rows in {len(tables)} tables, {args.jobs} at a time")
 
     # Check each unit test without a mutant, then start that unit's mutants
     by_suite = {}
@@ -242,8 +251,7 @@ def main():
     cpu_total = 0.0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # Start the proofs at once, since they need no baseline
-        table = str(Path(args.table).resolve())
-        pending = {pool.submit(run_row, row, None, args.timeout, table) for row in proved}
+        pending = {pool.submit(run_row, row, None, args.timeout, row["table"]) for row in proved}
         pending |= {pool.submit(run_baseline, suite, rows_of[0], args.timeout)
                     for suite, rows_of in by_suite.items()}
         while pending:
@@ -253,23 +261,24 @@ def main():
                 if isinstance(outcome[0], str):
                     suite, result, seconds, cpu = outcome
                     cpu_total += cpu
-                    pending |= {pool.submit(run_row, row, (result, seconds), args.timeout, table)
+                    pending |= {pool.submit(run_row, row, (result, seconds), args.timeout, row["table"])
                                 for row in by_suite[suite]}
                     continue
                 row, result, detail, seconds, cpu = outcome
                 cpu_total += cpu
-                results[row["id"]] = result
+                results[(row["table"], row["id"])] = result
                 verdict = "pass" if result in ("killed", "equivalent") else "FAIL"
                 report(f"  {verdict} {row['id']} {row['unit']} {row['file']}:{row['line']} {result}"
                        f"{' ' + detail if detail else ''} [{seconds:.0f} s, CPU {cpu:.0f} s]")
     report(f"mutants: wall {time.time() - start:.0f} s, CPU {cpu_total:.0f} s over the baselines, tests and proofs")
 
     if args.record:
-        for row in rows:
-            if row["id"] in results:
-                row["result"] = results[row["id"]]
-        write_table(args.table, comments, rows)
-        report(f"mutants: results written to {Path(args.table).resolve().relative_to(ROOT)}")
+        for table, (comments, rows) in tables.items():
+            for row in rows:
+                if (table, row["id"]) in results:
+                    row["result"] = results[(table, row["id"])]
+            write_table(table, comments, rows)
+            report(f"mutants: results written to {Path(table).relative_to(ROOT)}")
 
     passed = sum(1 for result in results.values() if result in ("killed", "equivalent"))
     failed = len(results) - passed

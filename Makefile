@@ -125,10 +125,7 @@ formal:
 # Measure line and branch coverage of each selected block's RTL over its suite on Verilator, and
 # check each block's figures and plan on their own
 coverage:
-	@status=0; for block in $(BLOCKS); do \
-	  echo "coverage: block $$block"; \
-	  $(PYTHON) dv/coverage.py --block $$block || status=1; \
-	done; exit $$status
+	$(PYTHON) dv/coverage.py --block $(BLOCKS)
 
 clean:
 	rm -rf build

@@ -12,6 +12,7 @@ ROOT = Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
 
+from jobs import job_count  # noqa: E402
 from run import collect  # noqa: E402
 from suite import SUITE  # noqa: E402
 
@@ -265,31 +266,12 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--tier", default="ci", help="suite tier to run (ci or all)")
-    parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--block", default="bnn", choices=sorted(BLOCKS),
-                        help="block whose RTL, exclusions, plan and cover points are checked")
-    parser.add_argument("--report-only", action="store_true",
-                        help="report from the data of the last run without running the suite")
-    args = parser.parse_args()
-    select_block(args.block)
-
+def check_block(block, tier):
+    """Merge one block's data, report its figures and plan points, and return its failures."""
     failures = []
-    entries = [e for e in SUITE if e.get("kind") != "pytest" and e["block"] == args.block]
-    if args.tier == "ci":
+    entries = [e for e in SUITE if e.get("kind") != "pytest" and e["block"] == block]
+    if tier == "ci":
         entries = [e for e in entries if e.get("tier", "ci") == "ci"]
-
-    # Run the suite with coverage
-    if not args.report_only:
-        print(f"coverage: running {len(entries)} suite entries on Verilator", flush=True)
-        code = subprocess.run([sys.executable, str(ROOT / "dv" / "regress.py"), "--sim", "verilator",
-                               "--coverage", "--tier", args.tier, "--jobs", str(args.jobs),
-                               "--block", args.block],
-                              cwd=ROOT).returncode
-        if code != 0:
-            failures.append(f"the suite failed on Verilator (exit {code})")
 
     # Gather the data files
     data_files = []
@@ -300,9 +282,7 @@ def main():
         else:
             failures.append(f"no coverage data from {entry['name']}")
     if not data_files:
-        print("coverage: no coverage data")
-        print("0 passed, 1 failed")
-        return 1
+        return failures + ["no coverage data"]
 
     # Merge and convert
     REPORT.mkdir(parents=True, exist_ok=True)
@@ -316,9 +296,7 @@ def main():
             print(result.stdout + result.stderr)
             failures.append(f"{command[0]} {command[1]} exited {result.returncode}")
     if not info.exists():
-        print("coverage: no merged data")
-        print("0 passed, 1 failed")
-        return 1
+        return failures + ["no merged data"]
 
     lines, branches = read_info(info)
     exclusions, problems = read_exclusions()
@@ -389,11 +367,43 @@ def main():
         failures.append(f"line coverage {line_percent:.1f} % is under {TARGET:.0f} %")
     if branch_percent < TARGET:
         failures.append(f"branch coverage {branch_percent:.1f} % is under {TARGET:.0f} %")
-    for failure in failures:
-        print(f"coverage: FAIL {failure}")
-    print(f"{0 if failures else 1} passed, {1 if failures else 0} failed")
-    return 1 if failures else 0
+    return failures
 
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--tier", default="ci", help="suite tier to run (ci or all)")
+    parser.add_argument("--jobs", type=int, default=job_count(), help="entries run at once (default: cores)")
+    parser.add_argument("--block", nargs="+", default=["bnn"], choices=sorted(BLOCKS),
+                        help="blocks whose RTL, exclusions, plan and cover points are checked")
+    parser.add_argument("--report-only", action="store_true",
+                        help="report from the data of the last run without running the suite")
+    args = parser.parse_args()
+
+    # Run the suites of every selected block in one pool, so that no block waits on another's last entry
+    suite_failures = []
+    if not args.report_only:
+        print(f"coverage: running the suites of {', '.join(args.block)} on Verilator", flush=True)
+        code = subprocess.run([sys.executable, str(ROOT / "dv" / "regress.py"), "--sim", "verilator",
+                               "--coverage", "--tier", args.tier, "--jobs", str(args.jobs),
+                               "--block", ",".join(args.block)],
+                              cwd=ROOT).returncode
+        if code != 0:
+            suite_failures.append(f"the suite failed on Verilator (exit {code})")
+
+    # Check each block on its own
+    failed = []
+    for block in args.block:
+        print(f"coverage: block {block}", flush=True)
+        select_block(block)
+        failures = suite_failures + check_block(block, args.tier)
+        for failure in failures:
+            print(f"coverage: FAIL {block}: {failure}")
+        if failures:
+            failed.append(block)
+    print(f"{len(args.block) - len(failed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
 
 if __name__ == "__main__":
     sys.exit(main())

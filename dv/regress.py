@@ -16,6 +16,8 @@ sys.path.insert(0, str(ROOT / "dv"))
 from jobs import job_count, run_measured  # noqa: E402
 from suite import SUITE  # noqa: E402
 
+BLOCKS = sorted({entry["block"] for entry in SUITE})
+
 
 def known_failures():
     """Read the test cases listed as known failures."""
@@ -87,7 +89,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=job_count(), help="entries run at once (default: cores)")
     parser.add_argument("--only", help="run entries whose name contains this text")
     parser.add_argument("--tier", default="ci", help="ci or all")
-    parser.add_argument("--block", default=os.environ.get("BLOCK", "all"), choices=["all", "bnn", "hdr", "enc"])
+    parser.add_argument("--block", default=os.environ.get("BLOCK", "all"),
+                        help="all, or one or more of " + ", ".join(BLOCKS) + " separated by commas")
     parser.add_argument("--coverage", action="store_true",
                         help="measure line and branch coverage (Verilator only)")
     args = parser.parse_args()
@@ -97,7 +100,12 @@ def main():
 
     listed = known_failures()
     entries = [e for e in SUITE if not args.only or args.only in e["name"]]
-    entries = [e for e in entries if args.block in ("all", e["block"])]
+    blocks = BLOCKS if args.block == "all" else args.block.split(",")
+    unknown = [block for block in blocks if block not in BLOCKS]
+    if unknown:
+        print(f"regress: no block {', '.join(unknown)} in the suite")
+        return 1
+    entries = [e for e in entries if e["block"] in blocks]
     if args.tier == "ci":
         entries = [e for e in entries if e.get("tier", "ci") == "ci"]
     if args.sim == "verilator":

@@ -2,6 +2,8 @@
 """Build and run one cocotb test module on the default simulator or on Verilator."""
 
 import argparse
+import fcntl
+import hashlib
 import os
 import shutil
 import subprocess
@@ -110,6 +112,13 @@ def run_default(args, items, build_dir, test_dir, module):
     return result.returncode, log_file
 
 
+def shared_build(build_dir, top, sources, defines, build_args):
+    """Folder of the Verilator model that every entry with the same sources and options shares."""
+    identity = "\n".join([top, *sources, *(f"{key}={value}" for key, value in defines.items()), *build_args])
+    digest = hashlib.sha1(identity.encode()).hexdigest()[:12]
+    return build_dir.parent / "models" / f"{top}_{digest}"
+
+
 def run_verilator(args, items, build_dir, test_dir, module):
     from cocotb_tools.runner import get_runner
 
@@ -132,12 +141,16 @@ def run_verilator(args, items, build_dir, test_dir, module):
     os.environ.clear()
     os.environ.update(env)
     try:
-        runner.build(sources=items["sources"], hdl_toplevel=args.top, build_dir=build_dir,
-                     defines=defines, build_args=build_args, always=True, log_file=log_file)
+        # Build the shared model once; Verilator skips a build whose inputs have not changed
+        with open(model_dir.with_suffix(".lock"), "w") as lock:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            print(f"run: building {model_dir.relative_to(ROOT)}", flush=True)
+            runner.build(sources=items["sources"], hdl_toplevel=args.top, build_dir=model_dir,
+                         defines=defines, build_args=build_args, always=True, log_file=log_file)
         plusargs = [f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2"]
         if args.coverage:
             plusargs.append(f"+verilator+coverage+file+{build_dir / 'coverage.dat'}")
-        runner.test(test_module=module, hdl_toplevel=args.top, build_dir=build_dir,
+        runner.test(test_module=module, hdl_toplevel=args.top, build_dir=model_dir,
                     test_dir=test_dir, results_xml=str(build_dir / "results.xml"),
                     plusargs=plusargs, log_file=build_dir / "test.log")
         code = 0

@@ -132,8 +132,21 @@ def run_verilator(args, items, build_dir, test_dir, module):
     for definition in items["defines"]:
         key, _, value = definition.partition("=")
         defines[key] = value if value else 1
+    model_dir = shared_build(build_dir, args.top, items["sources"], defines, build_args)
+    model_dir.mkdir(parents=True, exist_ok=True)
     log_file = build_dir / "sim.log"
     env = environment(args, test_dir)
+
+    # Compile through ccache where it is installed, so that the Verilator runtime, which every model
+    # compiles again, is compiled once per run
+    if shutil.which("ccache"):
+        env.update({
+            "OBJCACHE": "ccache",
+            "CCACHE_DIR": str(ROOT / "build" / "ccache"),
+            "CCACHE_BASEDIR": str(ROOT),
+            "CCACHE_SLOPPINESS": "pch_defines,time_macros",
+        })
+
     # The runner hands its own sys.path to the simulator as PYTHONPATH, so the
     # testbench and model folders go on sys.path too
     sys.path[:0] = env["PYTHONPATH"].split(os.pathsep)

@@ -68,7 +68,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("id", help="mutant id of a row with a proof setup")
     parser.add_argument("--table", default=str(TABLE), help="mutant table that holds the row")
-    parser.add_argument("--eqy", action="store_true", help="also run the .eqy configuration of a row proved by its miter")
+    parser.add_argument("--eqy", action="store_true",
+                        help="also run the .eqy configuration of a row proved by its miter or script")
     args = parser.parse_args()
 
     _, rows = read_table(args.table)
@@ -77,16 +78,21 @@ def main():
         raise SystemExit(f"{args.id}: no such row in {args.table}")
     setups = setup_folder(args.table)
     miter = setups / f"{args.id}.sby"
+    script = setups / f"{args.id}.ys"
     flow = setups / f"{args.id}.eqy"
-    configs = [config for config in (miter, flow) if config.exists()]
+    configs = [config for config in (miter, script, flow) if config.exists()]
     if not configs:
-        raise SystemExit(f"{args.id}: no proof setup {args.id}.sby or {args.id}.eqy in {setups.relative_to(ROOT)}")
+        raise SystemExit(f"{args.id}: no proof setup {args.id}.sby, {args.id}.ys or {args.id}.eqy in "
+                         f"{setups.relative_to(ROOT)}")
 
-    # Prove by the miter where the row has one, and by the equivalence flow otherwise or if asked
-    if miter.exists() and flow.exists() and not args.eqy:
-        configs = [miter]
+    # Prove by the miter or the equivalence script where the row has one, and by the equivalence flow
+    # otherwise or if asked
+    if flow in configs and len(configs) > 1 and not args.eqy:
+        configs.remove(flow)
     if args.eqy and not flow.exists():
         raise SystemExit(f"{args.id}: no proof setup {flow.relative_to(ROOT)}")
+    if script in configs and "equiv_status -assert" not in script.read_text():
+        raise SystemExit(f"{args.id}: {script.name} must end its proof with equiv_status -assert")
 
     # Gather the design, the mutated copy and the harnesses in one folder
     work = ROOT / "build" / "mutants" / "equiv" / args.id
@@ -108,6 +114,9 @@ def main():
         if config.suffix == ".sby":
             code = run(["sby", "-f", config.name], work, "sby.log")
             results["miter"] = "pass" if code == 0 else "fail"
+        elif config.suffix == ".ys":
+            code = run(["yosys", "-q", "-l", "yosys.log", config.name], work, "yosys_run.log")
+            results["equiv"] = "pass" if code == 0 else "fail"
         else:
             code = run(["eqy", "-f", config.name], work, "eqy.log")
             results["eqy"] = "pass" if code == 0 else "fail"

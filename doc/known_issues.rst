@@ -85,7 +85,10 @@ hang.
        previous frame's writes is proved without a bound (``make formal``).
    * - No HDR test wraps ``DONE_STATUS.COUNT`` past 65,535.
      - A wrap needs 65,536 frames. It is written in the specification only.
-   * - The eqy proofs of HDR mutants h20 and h25 take 8 to 12 minutes each
-       in ``make mutants``.
+   * - The eqy flow of HDR mutants h20 and h25 takes 8 to 12 minutes each,
+       so ``make mutants`` proves them with the same method in one Yosys
+       process instead.
      - The flow pairs the denoise unit's registers by name and proves each of
-       its 3,316 partitions. A miter of the two copies did not finish.
+       its 3,316 partitions in a process of its own. A miter of the two
+       copies did not finish. ``dv/mutants/equiv/prove.py ID --table
+       dv/tests/hdr/mutants.tsv --eqy`` still runs the flow.

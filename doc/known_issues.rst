@@ -92,3 +92,10 @@ hang.
        its 3,316 partitions in a process of its own. A miter of the two
        copies did not finish. ``dv/mutants/equiv/prove.py ID --table
        dv/tests/hdr/mutants.tsv --eqy`` still runs the flow.
+   * - With two jobs, ``make lint``, ``make test`` and ``make elab`` of the BNN
+       block take about 14 minutes, over the ten-minute aim, and its six CI
+       steps need about 38 minutes, over the half-hour aim.
+     - The BNN suite needs 1,509 s of CPU time on the simulator, and its
+       longest entry (``top_bankfit``) alone takes 357 s. The six steps need
+       4,574 s of CPU time, half of which is about 38 minutes. The README's
+       section on continuous integration gives each step.

@@ -83,10 +83,13 @@ hang.
        previous frame's writes is proved without a bound (``make formal``).
    * - No HDR test wraps ``DONE_STATUS.COUNT`` past 65,535.
      - A wrap needs 65,536 frames. It is written in the specification only.
-   * - The eqy proofs of HDR mutants h20 and h25 take 8 to 12 minutes each
-       in ``make mutants``.
+   * - The eqy flow of HDR mutants h20 and h25 takes 8 to 12 minutes each,
+       so ``make mutants`` proves them with the same method in one Yosys
+       process instead.
      - The flow pairs the denoise unit's registers by name and proves each of
-       its 3,316 partitions. A miter of the two copies did not finish.
+       its 3,316 partitions in a process of its own. A miter of the two
+       copies did not finish. ``dv/mutants/equiv/prove.py ID --table
+       dv/tests/hdr/mutants.tsv --eqy`` still runs the flow.
    * - The RAM FIFO checker's assertion at line 92 fails in the encoder's
        SIDE and OUT burst error tests (``test_errors.test_side_slverr_resume``,
        ``test_side_decerr_abort``, ``test_out_slverr_resume`` and
@@ -136,3 +139,10 @@ hang.
        more than 48 cycles, because the write DMA issues its 24 row bursts at
        most one every two cycles, so the order check reaches aborted and
        failed frames only.
+   * - With two jobs, ``make lint``, ``make test`` and ``make elab`` of the BNN
+       block take about 14 minutes, over the ten-minute aim, and its six CI
+       steps need about 38 minutes, over the half-hour aim.
+     - The BNN suite needs 1,509 s of CPU time on the simulator, and its
+       longest entry (``top_bankfit``) alone takes 357 s. The six steps need
+       4,574 s of CPU time, half of which is about 38 minutes. The README's
+       section on continuous integration gives each step.

@@ -3,7 +3,6 @@
 
 import argparse
 import os
-import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
@@ -12,8 +11,12 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
+sys.path.insert(0, str(ROOT / "dv"))
 
+from jobs import job_count, run_measured  # noqa: E402
 from suite import SUITE  # noqa: E402
+
+BLOCKS = sorted({entry["block"] for entry in SUITE})
 
 
 def known_failures():
@@ -65,11 +68,7 @@ def run_entry(entry, sim, coverage=False):
     if results.exists():
         results.unlink()
     with open(log_path, "w") as log:
-        try:
-            code = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=entry.get("timeout", 1800)).returncode
-        except subprocess.TimeoutExpired:
-            code = "timeout"
+        code, _, cpu = run_measured(command, ROOT, log, timeout=entry.get("timeout", 1800))
     cases = []
     if results.exists():
         for case in ElementTree.parse(results).iter("testcase"):
@@ -81,16 +80,17 @@ def run_entry(entry, sim, coverage=False):
         cases.append((f"{entry['name']}.<run>", True))
     elif code != 0 and not any(bad for _, bad in cases):
         cases.append((f"{entry['name']}.<exit {code}>", True))
-    return entry["name"], cases, time.time() - start, log_path
+    return entry["name"], cases, time.time() - start, cpu, log_path
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--sim", default=os.environ.get("SIM", "default"), choices=["default", "verilator"])
-    parser.add_argument("--jobs", type=int, default=max(1, min(8, os.cpu_count() or 2)))
+    parser.add_argument("--jobs", type=int, default=job_count(), help="entries run at once (default: cores)")
     parser.add_argument("--only", help="run entries whose name contains this text")
     parser.add_argument("--tier", default="ci", help="ci or all")
-    parser.add_argument("--block", default=os.environ.get("BLOCK", "all"), choices=["all", "bnn", "hdr", "enc"])
+    parser.add_argument("--block", default=os.environ.get("BLOCK", "all"),
+                        help="all, or one or more of " + ", ".join(BLOCKS) + " separated by commas")
     parser.add_argument("--coverage", action="store_true",
                         help="measure line and branch coverage (Verilator only)")
     args = parser.parse_args()
@@ -100,7 +100,12 @@ def main():
 
     listed = known_failures()
     entries = [e for e in SUITE if not args.only or args.only in e["name"]]
-    entries = [e for e in entries if args.block in ("all", e["block"])]
+    blocks = BLOCKS if args.block == "all" else args.block.split(",")
+    unknown = [block for block in blocks if block not in BLOCKS]
+    if unknown:
+        print(f"regress: no block {', '.join(unknown)} in the suite")
+        return 1
+    entries = [e for e in entries if e["block"] in blocks]
     if args.tier == "ci":
         entries = [e for e in entries if e.get("tier", "ci") == "ci"]
     if args.sim == "verilator":
@@ -108,12 +113,15 @@ def main():
     print(f"regress: {len(entries)} entries on the {args.sim} simulator, {args.jobs} at a time", flush=True)
 
     passed = failed = known = 0
+    start = time.time()
+    cpu_total = 0.0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_entry, entry, entry.get("sim", args.sim), args.coverage)
                    for entry in entries]
         for future in futures:
-            name, cases, seconds, log_path = future.result()
-            print(f"regress: {name} ({seconds:.0f} s)", flush=True)
+            name, cases, seconds, cpu, log_path = future.result()
+            cpu_total += cpu
+            print(f"regress: {name} ({seconds:.0f} s, CPU {cpu:.0f} s)", flush=True)
             for case, bad in cases:
                 if bad and case in listed:
                     known += 1
@@ -125,6 +133,7 @@ def main():
                     passed += 1
                     note = " (listed as a known failure, now passes)" if case in listed else ""
                     print(f"  pass {case}{note}")
+    print(f"regress: wall {time.time() - start:.0f} s, CPU {cpu_total:.0f} s over the entries")
     if known:
         print(f"regress: {known} known failures, listed in doc/known_issues.rst")
     if passed + failed == 0:

@@ -6,7 +6,16 @@ BUILDS := default lanes8 lanes32 vec128 spadq
 HDR_BUILDS := hdr_default hdr_narrow
 ENC_BUILDS := enc_default enc_narrow
 LINT_DIR := build/lint
-BLOCKS := $(if $(filter all,$(BLOCK)),bnn hdr,$(BLOCK))
+BLOCKS := $(if $(filter all,$(BLOCK)),bnn hdr enc,$(BLOCK))
+# Steps that the encoder block does not have yet: with BLOCK=all they run for the other blocks and say
+# so, and with BLOCK=enc they fail
+ifeq ($(BLOCK),enc)
+NOT_YET = echo "$(1): the encoder block has no $(1) step yet (see the known issues list)"; exit 1
+else ifeq ($(BLOCK),all)
+NOT_YET = echo "$(1): not run for the encoder block: it has no $(1) step yet (see the known issues list)"
+else
+NOT_YET = true
+endif
 export BLOCK
 
 include tools/tools.mk
@@ -17,7 +26,7 @@ include tools/tools.mk
 
 all: lint test elab
 
-# Lint every build of the selected blocks (BLOCK=bnn, hdr or all) with Verilator and slang
+# Lint every build of the selected blocks (BLOCK=bnn, hdr, enc or all) with Verilator and slang
 lint: $(addprefix lint-,$(BLOCKS))
 
 lint-bnn:
@@ -105,7 +114,8 @@ equiv:
 	$(EQUIV_CMD)
 
 # Run top-level tests of each selected block on its synthesized netlist from an unknown state
-gate: $(addprefix gate-,$(BLOCKS))
+gate: $(addprefix gate-,$(filter bnn hdr,$(BLOCKS)))
+	@$(call NOT_YET,gate)
 
 gate-bnn:
 	$(GATE_CMD)
@@ -119,7 +129,8 @@ MUTANT_TABLE_hdr := dv/tests/hdr/mutants.tsv
 # Apply each planted fault of the selected blocks' mutant tables to a copy and run its unit test, with
 # the rows of every table in one pool
 mutants:
-	$(PYTHON) dv/mutants/run.py $(foreach block,$(BLOCKS),--table $(MUTANT_TABLE_$(block)))
+	@$(call NOT_YET,mutants)
+	$(PYTHON) dv/mutants/run.py $(foreach block,$(filter bnn hdr,$(BLOCKS)),--table $(MUTANT_TABLE_$(block)))
 
 mutants-bnn mutants-hdr:
 	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE_$(@:mutants-%=%))
@@ -131,7 +142,8 @@ formal:
 # Measure line and branch coverage of each selected block's RTL over its suite on Verilator, and
 # check each block's figures and plan on their own
 coverage:
-	$(PYTHON) dv/coverage.py --block $(BLOCKS)
+	@$(call NOT_YET,coverage)
+	$(PYTHON) dv/coverage.py --block $(filter bnn hdr,$(BLOCKS))
 
 clean:
 	rm -rf build

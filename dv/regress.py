@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import re
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
@@ -52,6 +53,18 @@ def cocotb_command(entry, sim, coverage=False):
     return command
 
 
+def assertions_failed(folder):
+    """Whether the simulator's log of a cocotb run reports a failed assertion"""
+    pattern = re.compile(r"assertion failed", re.IGNORECASE)
+    for name in ("sim.log", "test.log"):
+        log = folder / name
+        if log.exists():
+            with open(log, errors="replace") as lines:
+                if any(pattern.search(line) for line in lines):
+                    return True
+    return False
+
+
 def run_entry(entry, sim, coverage=False):
     """Run one suite entry and return its case results."""
     start = time.time()
@@ -80,6 +93,10 @@ def run_entry(entry, sim, coverage=False):
         cases.append((f"{entry['name']}.<run>", True))
     elif code != 0 and not any(bad for _, bad in cases):
         cases.append((f"{entry['name']}.<exit {code}>", True))
+    # A concurrent assertion marks the run, not a case, so it is reported on its own even when a case
+    # of the module fails or is a known failure
+    if entry.get("kind") != "pytest" and assertions_failed(results.parent):
+        cases.append((f"{entry['name']}.<assertions>", True))
     return entry["name"], cases, time.time() - start, cpu, log_path
 
 

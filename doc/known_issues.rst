@@ -90,40 +90,45 @@ hang.
        its 3,316 partitions in a process of its own. A miter of the two
        copies did not finish. ``dv/mutants/equiv/prove.py ID --table
        dv/tests/hdr/mutants.tsv --eqy`` still runs the flow.
-   * - The RAM FIFO checker's assertion at line 92 fails in the encoder's
-       SIDE and OUT burst error tests (``test_errors.test_side_slverr_resume``,
-       ``test_side_decerr_abort``, ``test_out_slverr_resume`` and
-       ``test_out_decerr_abort``), although every checked outcome of those
-       tests is as specified.
-     - Not yet explained. The failure shows in the run's log only, because
-       the module also holds known failures (see the entry on assertions
-       below).
-   * - After an encoder stream overflow and an abort, the next pushed frame
-       is accepted but never starts (``test_errors.test_overflow_offsets``,
-       ``test_overflow_abort_push_again``).
-     - Seen on the RTL. The overflow itself is reported as specified.
-   * - The encoder's ``PERF_CYCLES`` is 6 cycles longer than the span from a
-       frame's first read request to its last write response
-       (``test_perf.test_counters``).
-     - The specification counts exactly that span.
-   * - The encoder stream checker's byte count assertion (``a_byte_count``)
-       fails in ``test_frames`` (in ``test_vector_phases_and_reach``,
-       ``test_qp_offsets_at_extremes``,
-       ``test_skip_runs_at_slice_and_frame_end`` and
-       ``test_random_sequences``), although every stream, REC plane and done
-       record of those tests equals the model's.
-     - Not yet explained. The regression fails the module's run
-       (``enc_top_frames.<exit 1>``), which the known failures list cannot
-       name, so ``make test`` fails on it.
-   * - A concurrent assertion that fails in a cocotb module marks the run,
-       not a test case, so when a case of that module also fails, or is a
-       known failure, the assertion is not reported on its own.
-     - The regression script adds an exit-code failure only when every case
-       passed.
    * - The encoder's 640x360 throughput tests, its 2,048-wide frame and its
        read footprint at 640x360 run in the long tier only
-       (``make test-all``).
-     - Each takes the default simulator many minutes per frame.
+       (``make test-all``), although the throughput targets ask for the
+       640x360 I and P frames in ``make test``. Their last figures (732.5 and
+       727.4 cycles per MB) predate the latest changes to the transform and
+       the entropy coder.
+     - Each takes the default simulator many minutes per frame, past the
+       per-landing time aim.
+   * - No encoder test codes a 1920x1080 P frame, so its throughput target
+       is not measured.
+     - The frame takes hours on the default simulator. A Verilator entry in
+       the long tier, as the BNN pyramid has, is still to be written.
+   * - The encoder quality targets (P_Skip share of a static scene, inter
+       share and bytes of a panned scene, PSNR of a textured scene) are
+       measured on the model only, not once on the RTL.
+     - The RTL equals the model on every frame that the tests code, but no
+       top-level test codes these scenes yet.
+   * - The encoder block has no coverage step, no gate-level run and no
+       layout yet, and ``make mutants`` does not run its mutant table.
+       ``make coverage``, ``make gate`` and ``make mutants`` say so and run
+       the other blocks; with ``BLOCK=enc`` they fail.
+     - The block is not at release. Its coverage exclusions, plan points and
+       mutant run are still to be done.
+   * - Mode decision (``sqb_enc_decide``, about 860 lines of logic) and the
+       encoder's register block (``sqb_enc_regs``, about 740) are past the
+       house style's split at about 600 lines.
+     - Not yet split.
+   * - Synthesis of the encoder warns at seven reads that can pass the end
+       of an array (in the register block, the reference window and mode
+       decision's final choice).
+     - The indices stay in range in operation, but the netlist may give any
+       value there and the routed-netlist proof refuses such a reference.
+       They must be rewritten as full-range selects before layout.
+   * - The encoder's bit bound is conservative, so MBs that would fit the
+       profile's 3,200 bits are coded as I_PCM: in mild noise at QP 8 and
+       below, and in white noise at QP 32 and below.
+     - The bound counts each level at the longest code that its suffix
+       length can reach. The stream stays
+       within the profile; only the bytes grow.
    * - The encoder tests bound ``ERR_MB`` by the MB rows of the failing
        range only, and no test makes the cycle-level requests that meet in
        the specification's table (a push in the cycle of a take, an error on

@@ -12,9 +12,10 @@ Severity is serious where the case gives a wrong or non-conforming stream,
 loses data or hangs the block, and minor where it misses a budget, leaves a
 rule wrong in the plan's text or would let a check fail on correct output.
 The last column names the tests that cover the case, by their path under
-``dv/tests/enc`` and their test function. These tests are being written with
-the block, so the column names the planned tests, and none of them has run
-yet.
+``dv/tests/enc`` and their test function. Each named test and proof exists
+and runs in ``make test`` or ``make formal``, except the 640x360 throughput
+tests of ENC-4 and the 640x360 case of ENC-8, which run in ``make test-all``
+only.
 
 Findings
 --------
@@ -121,8 +122,9 @@ Findings
      - Fetch reads only rows inside the coded frame, and the lookup clamps
        coordinates as before.
      - ``test_frames.py``: ``test_reads_inside_planes`` (a memory model that
-       answers DECERR outside the planes, 640x360 P frames with vectors at
-       the window's reach).
+       answers DECERR outside the planes, 64x40 P frames with vectors at the
+       window's reach) and ``test_long_reads_inside_planes`` (the same at
+       640x360).
    * - ENC-9
      - Two 1080p30 streams at 1,000 cycles per MB need 490 M cycles a
        second, more than 450 MHz gives, so the claimed room for a second

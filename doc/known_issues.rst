@@ -127,8 +127,8 @@ hang.
        profile's 3,200 bits are coded as I_PCM: in mild noise at QP 8 and
        below, and in white noise at QP 32 and below.
      - The bound counts each level at the longest code that its suffix
-       length can reach. The stream stays
-       within the profile; only the bytes grow.
+       length can reach. The stream stays within the profile; only the bytes
+       grow.
    * - The encoder tests bound ``ERR_MB`` by the MB rows of the failing
        range only, and no test makes the cycle-level requests that meet in
        the specification's table (a push in the cycle of a take, an error on

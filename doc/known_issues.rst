@@ -136,14 +136,17 @@ hang.
      - These need a memory model and a register master that place an event
        in a given cycle, which the testbench does not have yet.
    * - The encoder write DMA burst properties are checked to depth 17 only,
-       and the frame order properties to depth 20 (``make formal BLOCK=enc``).
+       the frame order properties to depth 20, and the entropy coder's MB
+       order to depth 16 (``make formal BLOCK=enc``; that each MB is taken
+       exactly once is proved without a bound).
      - An unbounded run of the write DMA did not finish in 10 minutes, and the
        bounded check slows sharply past depth 17. Within 17 cycles fewer than
        nine bursts can be outstanding, so the limit of 16 is checked only by
        the assertions in simulation. A frame that completes normally takes
        more than 48 cycles, because the write DMA issues its 24 row bursts at
        most one every two cycles, so the order check reaches aborted and
-       failed frames only.
+       failed frames only. The MB order check slows sharply past depth 16;
+       the same order is asserted in every simulation.
    * - With two jobs, ``make lint``, ``make test`` and ``make elab`` of the BNN
        block take about 14 minutes, over the ten-minute aim, and its six CI
        steps need about 38 minutes, over the half-hour aim.

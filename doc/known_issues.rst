@@ -113,6 +113,19 @@ hang.
        the other blocks; with ``BLOCK=enc`` they fail.
      - The block is not at release. Its coverage exclusions, plan points and
        mutant run are still to be done.
+   * - The encoder block misses 450 MHz before layout (``make synth
+       BLOCK=enc``): -181.1 ps worst slack with wires estimated from the
+       area, at mode decision's candidate vector bits, with the transform
+       unit's dequantizer at -92.0 ps and the reference window at -11.0 ps.
+       Without wires every path meets (+284.1 ps).
+     - The paths were split twice in the RTL in each of the transform
+       unit, the entropy coder and mode decision; the entropy coder now
+       meets, and the figures move by up to 100 ps between runs. The vector
+       bit count and the dequantizer's multiply need a further stage, or
+       carry-save form.
+   * - Before layout, flops on paths from the encoder's input ports miss
+       hold by up to 15.7 ps in ``make synth BLOCK=enc``.
+     - Synthesis does not repair hold; layout will.
    * - Mode decision (``sqb_enc_decide``, about 860 lines of logic) and the
        encoder's register block (``sqb_enc_regs``, about 740) are past the
        house style's split at about 600 lines.

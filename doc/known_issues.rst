@@ -83,7 +83,7 @@ hang.
        previous frame's writes is proved without a bound (``make formal``).
    * - No HDR test wraps ``DONE_STATUS.COUNT`` past 65,535.
      - A wrap needs 65,536 frames. It is written in the specification only.
-   * - The eqy proofs of HDR mutants h20 and h25 take 8 to 12 minutes each
-       in ``make mutants``.
+   * - The eqy proofs of HDR mutants h20 and h25 take 8 to 16 minutes each
+       in ``make mutants``, the longer time on a busy machine.
      - The flow pairs the denoise unit's registers by name and proves each of
        its 3,316 partitions. A miter of the two copies did not finish.

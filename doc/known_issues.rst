@@ -83,7 +83,7 @@ hang.
        previous frame's writes is proved without a bound (``make formal``).
    * - No HDR test wraps ``DONE_STATUS.COUNT`` past 65,535.
      - A wrap needs 65,536 frames. It is written in the specification only.
-   * - The eqy flow of HDR mutants h20 and h25 takes 8 to 12 minutes each,
+   * - The eqy flow of HDR mutants h20 and h25 takes 8 to 16 minutes each,
        so ``make mutants`` proves them with the same method in one Yosys
        process instead.
      - The flow pairs the denoise unit's registers by name and proves each of

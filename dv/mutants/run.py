@@ -21,6 +21,7 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 COPIED = ("rtl", "dv", "tools")
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "suite", "test", "result"]
+KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
 
 print_lock = threading.Lock()
 
@@ -50,6 +51,17 @@ def write_table(path, comments, rows):
         handle.write("\t".join(FIELDS) + "\n")
         for row in rows:
             handle.write("\t".join(row[field] for field in FIELDS) + "\n")
+
+
+def known_failures():
+    """Name the test cases listed as failing on the unmutated design, as suite.case."""
+    listed = set()
+    if KNOWN_FAILURES.exists():
+        for line in KNOWN_FAILURES.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                listed.add(line.split()[0])
+    return listed
 
 
 def make_copy(name):
@@ -130,6 +142,13 @@ def run_test(copy, row, timeout):
     sim_log = build / "sim.log"
     log_path = copy / "test.log"
     failed_pattern = re.compile(r"cocotb\.regression\s+\S+\.(\S+) failed")
+
+    # A case that already fails on the unmutated design kills no mutant
+    listed = known_failures()
+
+    def new_failures(names):
+        return [case for case in names if f"{name}.{case}" not in listed]
+
     start = time.time()
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=copy, stdout=log, stderr=subprocess.STDOUT,
@@ -143,7 +162,7 @@ def run_test(copy, row, timeout):
 
             # Stop at the first failed test, or at the wall-clock limit
             text = sim_log.read_text(errors="replace") if sim_log.exists() else ""
-            failed = failed_pattern.findall(text)
+            failed = new_failures(failed_pattern.findall(text))
             if failed or time.time() - start > timeout:
                 os.killpg(process.pid, signal.SIGKILL)
                 process.wait()
@@ -153,11 +172,16 @@ def run_test(copy, row, timeout):
     text = sim_log.read_text(errors="replace") if sim_log.exists() else ""
     started = "Running tests" in text
     if results.exists():
-        failed = [case.get("name") for case in ElementTree.parse(results).iter("testcase")
-                  if case.find("failure") is not None or case.find("error") is not None]
+        bad = [case.get("name") for case in ElementTree.parse(results).iter("testcase")
+               if case.find("failure") is not None or case.find("error") is not None]
+        failed = new_failures(bad)
         if failed:
             return "killed", "by " + ", ".join(failed[:3]) + (" ..." if len(failed) > 3 else "")
-        if code != 0:
+        if "concurrent assertion failures" in text:
+            return "killed", "by a concurrent assertion"
+
+        # The test runner exits 1 for a listed failure too, so only an unexplained exit kills
+        if code != 0 and len(bad) == 0:
             return "killed", f"simulator exited {code}"
         return "survived", ""
     if started:

@@ -19,7 +19,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
-COPIED = ("rtl", "dv", "tools")
+COPIED = ("rtl", "dv", "sw", "tools")
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "suite", "test", "result"]
 KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
 

@@ -25,6 +25,10 @@ set -e
 failures=$(grep -c "\[ProcAssertFail\]" "$SIM_BUILD_DIR/poppy.log" || true)
 if [[ "$failures" != "0" ]]; then
   echo "sim_hook: $failures concurrent assertion failures"
+
+  # Name each failing assertion once, so that a script can compare two runs
+  grep -A1 "\[ProcAssertFail\]" "$SIM_BUILD_DIR/poppy.log" |
+    sed -n 's/.*Scope: *\([^ ]*\).*/sim_hook: assertion failed: \1/p' | sort -u
   exit 1
 fi
 exit "$status"

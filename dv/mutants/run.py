@@ -128,8 +128,21 @@ def test_command(copy, row):
     return command, entry["name"]
 
 
-def run_test(copy, row, timeout):
-    """Run the unit test in the copy; return killed, survived, no-build or timeout."""
+def failed_assertions(text):
+    """Name the concurrent assertions that the simulator hook reports as failing."""
+    names = set(re.findall(r"assertion failed: (\S+)", text))
+    if not names and "concurrent assertion failures" in text:
+        names.add("(unnamed)")
+    return names
+
+
+def run_test(copy, row, timeout, allowed=None):
+    """Run the unit test in the copy; return killed, survived, no-build or timeout.
+
+    allowed names the concurrent assertions that already fail in the unmutated run; only another
+    one kills. The unmutated run itself passes None, so that its failing assertions are left to
+    run_baseline to report.
+    """
     try:
         command, name = test_command(copy, row)
     except (OSError, KeyError, ValueError) as error:
@@ -177,11 +190,13 @@ def run_test(copy, row, timeout):
         failed = new_failures(bad)
         if failed:
             return "killed", "by " + ", ".join(failed[:3]) + (" ..." if len(failed) > 3 else "")
-        if "concurrent assertion failures" in text:
-            return "killed", "by a concurrent assertion"
+        assertions = failed_assertions(text)
+        if allowed is not None and assertions - allowed:
+            return "killed", "by the assertion " + sorted(assertions - allowed)[0]
 
-        # The test runner exits 1 for a listed failure too, so only an unexplained exit kills
-        if code != 0 and len(bad) == 0:
+        # The test runner exits 1 for a listed failure or a failing assertion too, so only an
+        # unexplained exit kills
+        if code != 0 and not bad and not assertions:
             return "killed", f"simulator exited {code}"
         return "survived", ""
     if started:
@@ -195,9 +210,15 @@ def run_baseline(suite, row, timeout):
     copy = make_copy(f"base_{suite}")
     result, detail = run_test(copy, row, timeout)
     seconds = time.time() - start
+    sim_log = copy / "build" / "sim" / "default" / suite / "sim.log"
+    assertions = failed_assertions(sim_log.read_text(errors="replace")) if sim_log.exists() else set()
     state = "passes" if result == "survived" else f"FAILS ({result} {detail})"
     report(f"baseline: {suite} {state} [{seconds:.0f} s]")
-    return suite, result, seconds
+
+    # An assertion that fails without a mutant cannot tell a mutant apart, so it is left out
+    for name in sorted(assertions):
+        report(f"baseline: {suite} already fails the assertion {name}; it kills no mutant of this test")
+    return suite, result, seconds, frozenset(assertions)
 
 
 def run_proof(row, table, timeout):
@@ -221,7 +242,7 @@ def run_row(row, baseline, timeout, table):
         result, detail = run_proof(row, table, timeout)
         return row, result, detail, time.time() - start
 
-    base_result, base_seconds = baseline
+    base_result, base_seconds, base_assertions = baseline
     if base_result != "survived":
         return row, "no-test", f"the unmutated {row['suite']} test does not pass ({base_result})", 0.0
     copy = make_copy(row["id"])
@@ -231,7 +252,7 @@ def run_row(row, baseline, timeout, table):
 
     # Allow a hung mutant a few times the clean run before calling a time-out
     limit = min(timeout, max(300, int(4 * base_seconds)))
-    result, detail = run_test(copy, row, limit)
+    result, detail = run_test(copy, row, limit, allowed=base_assertions)
     if result in ("killed", "survived"):
         shutil.rmtree(copy / "build", ignore_errors=True)
     return row, result, (detail + note).strip(), time.time() - start
@@ -269,8 +290,8 @@ def main():
             for future in done:
                 outcome = future.result()
                 if isinstance(outcome[0], str):
-                    suite, result, seconds = outcome
-                    pending |= {pool.submit(run_row, row, (result, seconds), args.timeout,
+                    suite, result, seconds, assertions = outcome
+                    pending |= {pool.submit(run_row, row, (result, seconds, assertions), args.timeout,
                                                  str(Path(args.table).resolve()))
                                 for row in by_suite[suite]}
                     continue

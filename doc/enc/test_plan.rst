@@ -92,6 +92,8 @@ Frames
      - ``test_frames.test_odd_sizes``
    * - A 256-wide frame, and 2,048 in the long tier
      - ``test_frames.test_wide_frame``, ``test_frames.test_long_wide_frame``
+   * - Two rows of 64 MBs, whose REC rows are written in 16 groups a row
+     - ``test_frames.test_sixteen_write_groups``
    * - Slices of one and of two MB rows
      - ``test_frames.test_slices``
    * - MB QPs 0 and 51 side by side, and chroma QP offsets -12 and 12
@@ -140,6 +142,8 @@ Register port and queue
      - ``test_host.test_full_queue``
    * - ``INT_STATUS`` write-1-to-clear and ``irq`` for every ``INT_ENABLE``
      - ``test_host.test_interrupts``
+   * - A stream write error leaves the done record of the frame before
+     - ``test_host.test_done_record_kept_on_error``
    * - A register read in the first cycle after reset
      - ``test_host.test_reset_first_cycle``
    * - ``CONFIG`` and the widest frame of the 256-wide build

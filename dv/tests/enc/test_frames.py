@@ -156,6 +156,13 @@ async def test_wide_frame(dut):
 
 
 @cocotb.test()
+async def test_sixteen_write_groups(dut):
+    """Two rows of 64 MBs, so that the REC writes move to the second row after 16 groups of four MBs"""
+    first = texture(1024, 32, 18)
+    await code_and_check(dut, 18, [(intra(1024, 32), first, None)])
+
+
+@cocotb.test()
 async def test_slices(dut):
     """Slices of one row and of two rows, so that neighbours above are cut at slice tops"""
     first = texture(48, 48, 15)

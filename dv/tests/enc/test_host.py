@@ -8,8 +8,8 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from sqbtb.regs import Resp
 
 from encmodel import I_FRAME, IDR, P_FRAME
-from enctb import (REASONS, REGISTERS, EncBench, H, check_decoded, check_frame, describe, frame_registers, new_jobs,
-                   open_bench, push, status_fields)
+from enctb import (REASONS, REGISTERS, STREAMS, EncBench, H, check_decoded, check_frame, describe, frame_registers,
+                   new_jobs, open_bench, push, run_jobs, status_fields, verify)
 from enctb.scenes import moved, regs, texture
 from enctb.steps import collect_records
 
@@ -338,6 +338,38 @@ async def test_interrupts(dut):
     await RisingEdge(dut.clk)
     await ReadOnly()
     assert int(dut.irq.value) == 0, "irq stays high with INT_STATUS clear"
+
+
+@cocotb.test()
+async def test_done_record_kept_on_error(dut):
+    """A frame that fails on a stream write leaves the done record of the frame before it"""
+    bench, rng, allocator = await open_bench(dut, 11)
+    jobs = new_jobs(bench, allocator, [
+        (regs(frame_type=IDR, width=32, height=32), texture(32, 32, 11), None),
+        (regs(frame_type=I_FRAME, frame_num=1, width=32, height=32), texture(32, 32, 12), None),
+    ])
+    first, failing = jobs
+    assert len(failing.expected.stream) > 128, "the failing frame's stream is too short to reach the error"
+
+    # Code the first frame to fill the done record
+    await run_jobs(bench, [first])
+    verify(bench, [first])
+    record = await bench.done_record()
+
+    # Fail the second frame's stream past its first beats
+    rule = bench.dram.inject(failing.out_base + 64, failing.out_base + failing.out_size, Resp.SLVERR,
+                             reads=False, writes=True)
+    await bench.write("INT_STATUS", H.INT_ALL)
+    assert await push(bench, failing) == REASONS["OK"], f"{describe(failing)} refused"
+    pending = await bench.wait_interrupt(H.INT_FRAME_ERROR | H.INT_FRAME_DONE, timeout=400_000)
+    assert pending & H.INT_FRAME_ERROR, f"INT_STATUS 0x{pending:x} without FRAME_ERROR"
+    error = await bench.error_status()
+    expected = {"STREAM": STREAMS["OUT"], "RESP": Resp.SLVERR, "OVERFLOW": False, "VALID": True,
+                "FRAME_ID": failing.frame_id}
+    assert error == expected, f"ERR_STATUS {error}, expected {expected}"
+    after = await bench.done_record()
+    bench.log.info("done record %s after %d error bursts, before %s", after, rule.hits, record)
+    assert after == record, f"the failed frame changed the done record: {after}, before {record}"
 
 
 @cocotb.test()

@@ -20,7 +20,7 @@ from jobs import job_count, run_measured  # noqa: E402
 
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
-COPIED = ("rtl", "dv", "tools")
+COPIED = ("rtl", "dv", "sw", "tools")
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "suite", "test", "result"]
 
 print_lock = threading.Lock()
@@ -209,6 +209,10 @@ def run_row(row, baseline, timeout, table):
     result, detail, cpu = run_test(copy, row, limit)
     if result in ("killed", "survived"):
         shutil.rmtree(copy / "build", ignore_errors=True)
+
+    # A survivor that its table waives, with the reason in the table's header, stays waived
+    if result == "survived" and row["result"] == "waived":
+        result = "waived"
     return row, result, (detail + note).strip(), time.time() - start, cpu
 
 
@@ -267,7 +271,7 @@ def main():
                 row, result, detail, seconds, cpu = outcome
                 cpu_total += cpu
                 results[(row["table"], row["id"])] = result
-                verdict = "pass" if result in ("killed", "equivalent") else "FAIL"
+                verdict = "pass" if result in ("killed", "equivalent", "waived") else "FAIL"
                 report(f"  {verdict} {row['id']} {row['unit']} {row['file']}:{row['line']} {result}"
                        f"{' ' + detail if detail else ''} [{seconds:.0f} s, CPU {cpu:.0f} s]")
     report(f"mutants: wall {time.time() - start:.0f} s, CPU {cpu_total:.0f} s over the baselines, tests and proofs")
@@ -280,8 +284,15 @@ def main():
             write_table(table, comments, rows)
             report(f"mutants: results written to {Path(table).relative_to(ROOT)}")
 
-    passed = sum(1 for result in results.values() if result in ("killed", "equivalent"))
+    passed = sum(1 for result in results.values() if result in ("killed", "equivalent", "waived"))
     failed = len(results) - passed
+
+    # The requirements allow at most two waived survivors in a block's table
+    for table, (_, rows) in tables.items():
+        waived = [row["id"] for row in rows if row["result"] == "waived"]
+        if len(waived) > 2:
+            print(f"mutants: {Path(table).relative_to(ROOT)} waives {len(waived)} rows, more than two")
+            failed += 1
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -21,7 +21,7 @@ export BLOCK
 include tools/tools.mk
 
 .PHONY: all lint lint-bnn lint-hdr lint-enc test test-all test-verilator elab elab-bnn elab-hdr elab-enc \
-  synth synth-bnn synth-hdr synth-enc pnr equiv gate gate-bnn gate-hdr mutants mutants-bnn mutants-hdr formal \
+  synth synth-bnn synth-hdr synth-enc pnr equiv gate gate-bnn gate-hdr mutants mutants-bnn mutants-hdr mutants-enc formal \
   coverage clean
 
 all: lint test elab
@@ -125,14 +125,14 @@ gate-hdr:
 
 MUTANT_TABLE_bnn := dv/mutants/mutants.tsv
 MUTANT_TABLE_hdr := dv/tests/hdr/mutants.tsv
+MUTANT_TABLE_enc := dv/tests/enc/mutants.tsv
 
 # Apply each planted fault of the selected blocks' mutant tables to a copy and run its unit test, with
 # the rows of every table in one pool
 mutants:
-	@$(call NOT_YET,mutants)
-	$(PYTHON) dv/mutants/run.py $(foreach block,$(filter bnn hdr,$(BLOCKS)),--table $(MUTANT_TABLE_$(block)))
+	$(PYTHON) dv/mutants/run.py $(foreach block,$(BLOCKS),--table $(MUTANT_TABLE_$(block)))
 
-mutants-bnn mutants-hdr:
+mutants-bnn mutants-hdr mutants-enc:
 	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE_$(@:mutants-%=%))
 
 # Run every proof of the selected blocks and fail on any failed, undecided or missing one

@@ -108,11 +108,10 @@ hang.
      - The RTL equals the model on every frame that the tests code, but no
        top-level test codes these scenes yet.
    * - The encoder block has no coverage step, no gate-level run and no
-       layout yet, and ``make mutants`` does not run its mutant table.
-       ``make coverage``, ``make gate`` and ``make mutants`` say so and run
-       the other blocks; with ``BLOCK=enc`` they fail.
-     - The block is not at release. Its coverage exclusions, plan points and
-       mutant run are still to be done.
+       layout yet. ``make coverage`` and ``make gate`` say so and run the
+       other blocks; with ``BLOCK=enc`` they fail.
+     - The block is not at release. Its coverage exclusions and plan points
+       are still to be written.
    * - The encoder block misses 450 MHz before layout (``make synth
        BLOCK=enc``): -181.1 ps worst slack with wires estimated from the
        area, at mode decision's candidate vector bits, with the transform

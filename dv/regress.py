@@ -89,13 +89,14 @@ def run_entry(entry, sim, coverage=False):
                 continue
             bad = case.find("failure") is not None or case.find("error") is not None
             cases.append((f"{entry['name']}.{case.get('name')}", bad))
-    if not cases:
-        cases.append((f"{entry['name']}.<run>", True))
-    elif code != 0 and not any(bad for _, bad in cases):
-        cases.append((f"{entry['name']}.<exit {code}>", True))
     # A concurrent assertion marks the run, not a case, so it is reported on its own even when a case
     # of the module fails or is a known failure
-    if entry.get("kind") != "pytest" and assertions_failed(results.parent):
+    asserted = entry.get("kind") != "pytest" and assertions_failed(results.parent)
+    if not cases:
+        cases.append((f"{entry['name']}.<run>", True))
+    elif code != 0 and not asserted and not any(bad for _, bad in cases):
+        cases.append((f"{entry['name']}.<exit {code}>", True))
+    if asserted:
         cases.append((f"{entry['name']}.<assertions>", True))
     return entry["name"], cases, time.time() - start, cpu, log_path
 

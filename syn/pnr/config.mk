@@ -6,11 +6,14 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 UNIT_NAME = $(patsubst sqb_%_flat,%,$(DESIGN_NAME))
 
-# Sources of the unit, its wrapper and the shared package. An HDR unit takes the HDR block's
-# list without its top, and synthesis keeps what the wrapper instantiates.
-ifneq ($(filter hdr_%,$(UNIT_NAME)),)
-UNIT_SOURCES = $(filter-out %/sqb_hdr_top.sv,$(shell cd $(DESIGN_DIR)/../.. && \
-  python3 dv/flist.py rtl/sqb_hdr_default.f 2>/dev/null))
+# Sources of the unit, its wrapper and the shared package. An HDR or encoder unit takes its
+# block's list without the block's top, and synthesis keeps what the wrapper instantiates.
+BLOCK_LIST_hdr = rtl/sqb_hdr_default.f
+BLOCK_LIST_enc = rtl/sqb_enc_default.f
+UNIT_BLOCK = $(firstword $(subst _, ,$(UNIT_NAME)))
+ifneq ($(BLOCK_LIST_$(UNIT_BLOCK)),)
+UNIT_SOURCES = $(filter-out %/sqb_$(UNIT_BLOCK)_top.sv,$(shell cd $(DESIGN_DIR)/../.. && \
+  python3 dv/flist.py $(BLOCK_LIST_$(UNIT_BLOCK)) 2>/dev/null))
 else
 UNIT_SOURCES = $(abspath $(addprefix $(DESIGN_DIR)/../../,$(shell cd $(DESIGN_DIR)/../.. && \
   cat rtl/common.f rtl/$(UNIT_NAME)/*.f 2>/dev/null)))
@@ -25,7 +28,7 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
-ifneq ($(filter hdr_%,$(UNIT_NAME)),)
+ifneq ($(filter hdr enc,$(UNIT_BLOCK)),)
 export ADDITIONAL_LEFS += $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
 export ADDITIONAL_LIBS += $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
 endif

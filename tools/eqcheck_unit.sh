@@ -16,13 +16,14 @@ mkdir -p "$work/in"
 cd "$work"
 echo "eqcheck: $unit, netlist $netlist"
 
-# Write the reference from the unit's sources, with the macros as library cells. An HDR unit
-# takes the HDR block's list without its top, as the layout config does.
+# Write the reference from the unit's sources, with the macros as library cells. An HDR or
+# encoder unit takes its block's list without the block's top, as the layout config does.
 sources=()
-if [[ $unit == hdr_* ]]; then
+block=${unit%%_*}
+if [[ $block == hdr || $block == enc ]]; then
   while read -r line; do
-    [[ -n "$line" && $line != */sqb_hdr_top.sv ]] && sources+=("$line")
-  done < <(python3 "$root/dv/flist.py" "$root/rtl/sqb_hdr_default.f")
+    [[ -n "$line" && $line != */sqb_${block}_top.sv ]] && sources+=("$line")
+  done < <(python3 "$root/dv/flist.py" "$root/rtl/sqb_${block}_default.f")
 else
   while read -r line; do
     [[ -n "$line" ]] && sources+=("$root/$line")
@@ -30,7 +31,7 @@ else
 fi
 sources+=("$root/syn/$top.sv")
 macros=("$lib_dir/fakeram7_64x256.lib" "$lib_dir/fakeram7_2048x39.lib" "$lib_dir/fakeregfile_64x64.lib")
-[[ $unit == hdr_* ]] && macros+=("$lib_dir/fakeram7_256x256.lib")
+[[ $block == hdr || $block == enc ]] && macros+=("$lib_dir/fakeram7_256x256.lib")
 macro_options=()
 for macro in "${macros[@]}"; do
   macro_options+=(--lib "$macro")

@@ -164,5 +164,5 @@ hang.
        steps need about 38 minutes, over the half-hour aim.
      - The BNN suite needs 1,509 s of CPU time on the simulator, and its
        longest entry (``top_bankfit``) alone takes 357 s. The six steps need
-       4,574 s of CPU time, half of which is about 38 minutes. The README's
-       section on continuous integration gives each step.
+       4,574 s of CPU time, half of which is about 38 minutes. The
+       continuous integration page gives each step.

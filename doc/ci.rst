@@ -1,0 +1,55 @@
+Continuous integration
+======================
+
+``.ci/run`` installs the Debian and Python packages that the flow needs,
+checks that every tool is on the path, and runs six make targets over all
+three blocks. It prints the wall time and the CPU time (user and system,
+with every child process) of each step, and both totals at the end of the
+run. Any failed test, proof or mutant row fails the run, and so does a
+check that cannot run.
+
+Steps
+-----
+
+Each step runs as many jobs at once as the process has cores, or
+``SQB_JOBS`` if you set it. The entries, mutant rows and proofs of every
+selected block share one pool, so no block waits for the last job of
+another. On Verilator, the entries with the same sources, defines and
+options share one model, and ccache compiles the Verilator runtime once per
+run.
+
+=====================  ======================================================================
+Step                   Runs
+=====================  ======================================================================
+``make lint``          Verilator ``-Wall`` and slang on the five BNN, two HDR and two encoder
+                       builds.
+``make test``          The per-landing tier of each block's suite on the simulator: unit and
+                       top-level tests, the model tests and the target measurements.
+``make elab``          The structural checks of the three default builds.
+``make mutants``       Every row of the three mutant tables against its test, after one run
+                       of each such test without a mutant. Rows proved equivalent run their
+                       proof instead.
+``make formal``        Every proof and cover run of the three blocks.
+``make coverage``      Each block's per-landing suite on Verilator with line and branch
+                       coverage, checked against that block's figures, exclusions and plan.
+=====================  ======================================================================
+
+Last full run
+-------------
+
+The last full run, on commit ``99b08e5`` with all three blocks, passed
+every step on an 8-core machine with eight jobs while other jobs loaded it.
+The encoder had no mutant or coverage step then.
+
+=====================  ==================================================  ========  ========
+Step                   Result                                              Wall      CPU
+=====================  ==================================================  ========  ========
+``make lint``          clean on all nine builds                            54 s      36 s
+``make test``          899 test cases passed, none failed                  727 s     2,938 s
+``make elab``          passes for the three default builds                 2 s       2 s
+``make mutants``       60 of 60 rows (BNN and HDR) as their tables state   167 s     963 s
+``make formal``        34 of 34 proofs and cover runs passed               410 s     1,542 s
+``make coverage``      BNN and HDR figures and plans met                   569 s     3,412 s
+=====================  ==================================================  ========  ========
+
+The whole run took 32 minutes of wall time and 148 minutes of CPU time.

@@ -1,0 +1,79 @@
+HDR block sign-off
+==================
+
+This page gives the sign-off figures of the HDR and denoise block on the RTL
+of its newest release, with the make target that measured each one. The
+targets and the results that a user of the block needs stand in the README.
+
+Checks
+------
+
+================================  =============================================  ======================
+Check                             Result                                         Measured by
+================================  =============================================  ======================
+Lint                              clean on both builds                           ``make lint BLOCK=hdr``
+Elaboration                       no latch, loop, undriven or multiply driven    ``make elab BLOCK=hdr``
+                                  net in the default build
+Line and branch coverage          100.0 % of lines (1,363 of 1,363) and of       ``make coverage
+                                  branches (1,619 of 1,619), 12 points           BLOCK=hdr``
+                                  excluded with reasons, 99 of 99 plan points
+                                  hit and 2 listed as unreachable
+Proofs                            frame ordering, write burst beats, histogram   ``make formal
+                                  bins and curve banks in use, all without a     BLOCK=hdr``
+                                  depth bound; the 64-bin sum to depth 7 only.
+                                  17 of 17 runs pass (9 proofs, 1 bounded
+                                  check, 7 cover runs)
+Mutants, 30 one-line faults       27 killed, 3 proved equivalent (h20, h22,      ``make mutants
+                                  h25), none waived                              BLOCK=hdr``
+Synthesized netlist from X        control outputs known after reset; two 16x8    ``make gate BLOCK=hdr``
+                                  frames (three exposures with the reference,
+                                  then one exposure) pass against the model
+================================  =============================================  ======================
+
+The gate-level run takes ``test_frames.test_smallest_frame`` on the
+synthesized netlist of the whole block from ``make synth BLOCK=hdr``, with
+zero-delay cell models, in about four minutes.
+
+Synthesis
+---------
+
+Synthesis of the default build (``make synth BLOCK=hdr``) gives 75,827 cells
+and 24,820 um2, with four 256x256 line buffer macros and 11 register files
+of 64x64 for the stream and OUT buffers. Worst setup slack is +136.5 ps with
+wires estimated from the area. Before layout, flops on paths from input
+ports miss hold by up to 15.7 ps, which layout repairs.
+
+Layout
+------
+
+The block is past 40,000 cells, so it is laid out unit by unit from the
+config (``syn/pnr/config.mk``) and constraints file (``syn/sqb_top.sdc``)
+that the BNN block's units use. Each layout has a flat-port wrapper
+(``syn/sqb_hdr_<unit>_flat.sv``) and a floorplan file
+(``syn/pnr/units/hdr_<unit>.mk``). Six layouts cover the ten units. The
+register block, the curves and frame control form ``hdr_host``, because
+frame control is small and the three pass the queue, the status, the curve
+table and the running frame among themselves. The tone curve, also small,
+goes with the merge in ``hdr_merge``, and the read and write DMA share
+``hdr_dma``, as their file list does. The window, the denoise and the
+statistics are laid out alone. Ports are timed against the virtual clock at
+100 ps of latency.
+
+=============  ==========  ========  ======  ======  ==========  ================  ================  ===========
+Layout         Die (um)    Cell      Cells   Macros  Nets        Slow setup /      Fast setup /      Routed
+                           area                      routed      hold (ps)         hold (ps)         netlist
+                           (um2)
+=============  ==========  ========  ======  ======  ==========  ================  ================  ===========
+hdr_host       130 x 130   5,793     49,778  0       47,957      +557.2 / +66.5    +696.7 / +8.6     proved, 39 s
+hdr_merge      100 x 100   2,227     17,567  0       18,686      +613.9 / +43.3    +1,028.9 / +2.5   proved, 38 s
+hdr_window     180 x 180   12,682    14,777  4       12,756      +719.5 / +33.6    +1,081.9 / +3.8   proved, 9 s
+hdr_denoise    110 x 110   1,954     15,972  0       16,598      +602.1 / +40.1    +1,026.2 / +8.3   proved, 18 s
+hdr_stats      90 x 90     1,773     14,794  0       13,770      +522.4 / +38.2    +971.6 / +10.5    proved, 14 s
+hdr_dma        140 x 140   5,603     29,057  11      27,354      +507.6 / +47.8    +694.5 / +14.9    proved, 20 s
+=============  ==========  ========  ======  ======  ==========  ================  ================  ===========
+
+Every layout routes every net with no router DRC violation. The figures come
+from ``make pnr PNR_UNIT=hdr_<unit>`` and the proofs from
+``make equiv PNR_UNIT=hdr_<unit>``, each against the RTL that
+``tools/logs/pnr_hdr_<unit>.txt`` names. The proofs take x values of the
+reference as free, and the reference holds none.

@@ -8,14 +8,17 @@ UNIT_NAME = $(patsubst sqb_%_flat,%,$(DESIGN_NAME))
 
 # Sources of the unit, its wrapper and the shared package. An HDR or encoder unit takes its
 # block's list without the block's top, and synthesis keeps what the wrapper instantiates.
+# The list is read once here, because the flow exports VERILOG_FILES to every recipe and a
+# deferred shell call ran the file list script again for each one.
+REPO_ROOT := $(abspath $(dir $(DESIGN_CONFIG))../..)
 BLOCK_LIST_hdr = rtl/sqb_hdr_default.f
 BLOCK_LIST_enc = rtl/sqb_enc_default.f
 UNIT_BLOCK = $(firstword $(subst _, ,$(UNIT_NAME)))
 ifneq ($(BLOCK_LIST_$(UNIT_BLOCK)),)
-UNIT_SOURCES = $(filter-out %/sqb_$(UNIT_BLOCK)_top.sv,$(shell cd $(DESIGN_DIR)/../.. && \
+UNIT_SOURCES := $(filter-out %/sqb_$(UNIT_BLOCK)_top.sv,$(shell cd $(REPO_ROOT) && \
   python3 dv/flist.py $(BLOCK_LIST_$(UNIT_BLOCK)) 2>/dev/null))
 else
-UNIT_SOURCES = $(abspath $(addprefix $(DESIGN_DIR)/../../,$(shell cd $(DESIGN_DIR)/../.. && \
+UNIT_SOURCES := $(abspath $(addprefix $(REPO_ROOT)/,$(shell cd $(REPO_ROOT) && \
   cat rtl/common.f rtl/$(UNIT_NAME)/*.f 2>/dev/null)))
 endif
 export VERILOG_FILES = $(UNIT_SOURCES) $(abspath $(DESIGN_DIR)/../$(DESIGN_NAME).sv)

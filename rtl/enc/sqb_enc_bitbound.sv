@@ -22,6 +22,7 @@ module sqb_enc_bitbound
   localparam int unsigned LENGTH_W = 5;
   localparam int unsigned MAX_SUFFIX = 6;
   localparam int unsigned BLOCK_W = 10;
+  localparam int unsigned REACH_SLOTS = 8;
 
   logic [LEVELS-1:0][MAGNITUDE_W-1:0] magnitude;
   logic [LEVELS-1:0] big;
@@ -63,6 +64,12 @@ module sqb_enc_bitbound
       return LENGTH_W'(prefix + (MAGNITUDE_W + 1)'(1 + suffix));
     end
     return LENGTH_W'(28);
+  endfunction
+
+  // Larger of two lengths
+  function automatic logic [LENGTH_W-1:0] longer(logic [LENGTH_W-1:0] first,
+                                                 logic [LENGTH_W-1:0] second);
+    return (second > first) ? second : first;
   endfunction
 
   // Magnitudes, levels above 3 and nonzero counts
@@ -122,14 +129,24 @@ module sqb_enc_bitbound
   // Longest code of each level over the suffix lengths it can reach
   always_ff @(posedge clk) begin
     for (int index = 0; index < LEVELS; index++) begin
-      logic [LENGTH_W-1:0] longest;
-      longest = '0;
+      logic [REACH_SLOTS-1:0][LENGTH_W-1:0] reach;
+      logic [REACH_SLOTS/2-1:0][LENGTH_W-1:0] pairs;
+      logic [REACH_SLOTS/4-1:0][LENGTH_W-1:0] quads;
+
+      // Mask the lengths out of reach, then take maxima over a tree of pairs
+      reach = '0;
       for (int suffix = 0; suffix <= MAX_SUFFIX; suffix++) begin
-        if (3'(suffix) <= suffix_max_q[index] && lengths[index][suffix] > longest) begin
-          longest = lengths[index][suffix];
+        if (3'(suffix) <= suffix_max_q[index]) begin
+          reach[suffix] = lengths[index][suffix];
         end
       end
-      length[index] <= longest;
+      for (int pair = 0; pair < REACH_SLOTS / 2; pair++) begin
+        pairs[pair] = longer(reach[2*pair], reach[2*pair+1]);
+      end
+      for (int quad = 0; quad < REACH_SLOTS / 4; quad++) begin
+        quads[quad] = longer(pairs[2*quad], pairs[2*quad+1]);
+      end
+      length[index] <= longer(quads[0], quads[1]);
     end
     coeffs_q2 <= coeffs_q1;
     split_q3  <= split_q2b;

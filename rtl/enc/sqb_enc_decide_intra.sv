@@ -453,12 +453,38 @@ module sqb_enc_decide_intra
                                      COST_W'({lambda, 2'b00}));
   end
 
-  // Best I16x16 mode, lowest SATD, ties to the lower mode, then its cost
+  // Best I16x16 mode, lowest SATD, ties to the lower mode. DC stands in when no other mode is
+  // usable, and a usable mode of equal SATD then replaces it even if its number is higher. Every
+  // pair of SATDs is compared at once to keep the choice to one comparator deep.
   always_comb begin
+    logic [I16_MODES-1:0] usable;
+    logic [I16_MODES-1:0][I16_MODES-1:0] below;
+    logic [I16_MODES-1:0] wins;
+    for (int mode = 0; mode < I16_MODES; mode++) begin
+      usable[mode] = i16_eval[mode] && i16_avail[mode];
+      for (int other = 0; other < I16_MODES; other++) begin
+        below[mode][other] = i16_satd[mode] < i16_satd[other];
+      end
+    end
+
+    // Take a usable mode below every lower usable mode and not above any higher one or DC
+    for (int mode = 0; mode < I16_MODES; mode++) begin
+      wins[mode] = usable[mode] && !below[I16_DC][mode];
+      for (int other = 0; other < I16_MODES; other++) begin
+        if (other < mode && usable[other] && !below[mode][other]) begin
+          wins[mode] = 1'b0;
+        end
+        if (other > mode && usable[other] && below[other][mode]) begin
+          wins[mode] = 1'b0;
+        end
+      end
+    end
+
+    // Fall back to DC when no usable mode wins
     i16_best_mode = I16_DC;
     i16_best_satd = i16_satd[I16_DC];
-    for (int mode = 3; mode >= 0; mode--) begin
-      if (i16_eval[mode] && i16_avail[mode] && i16_satd[mode] <= i16_best_satd) begin
+    for (int mode = 0; mode < I16_MODES; mode++) begin
+      if (wins[mode]) begin
         i16_best_mode = 2'(mode);
         i16_best_satd = i16_satd[mode];
       end

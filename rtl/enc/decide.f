@@ -4,4 +4,6 @@ rtl/enc/sqb_enc_mvpred.sv
 rtl/enc/sqb_enc_bitbound.sv
 rtl/enc/sqb_enc_decide_intra.sv
 rtl/enc/sqb_enc_decide_final.sv
+rtl/enc/sqb_enc_decide_cost.sv
+rtl/enc/sqb_enc_decide_header.sv
 rtl/enc/sqb_enc_decide.sv

@@ -22,10 +22,6 @@ module sqb_enc_decide
   localparam int unsigned SOURCE_READS = ROWS + CHROMA_ROWS;
   localparam int unsigned CANDIDATES = 3;
   localparam int unsigned CAND_SLOTS = 4;
-  localparam int unsigned SATD_SUM_W = 20;
-  localparam int unsigned TAG_W = 5;
-  localparam int unsigned TAG_CHROMA = 4;
-  localparam int unsigned HEADER_BITS = 192;
   localparam int unsigned LAMBDA_W = 7;
 
   typedef enum logic [3:0] {
@@ -44,17 +40,6 @@ module sqb_enc_decide
     STATE_REC,
     STATE_DONE
   } state_e;
-
-
-
-  // Winner kinds in tie order
-  typedef enum logic [2:0] {
-    WIN_SKIP_VECTOR,
-    WIN_ZERO,
-    WIN_EXTERNAL,
-    WIN_I16,
-    WIN_I4
-  } winner_e;
 
   state_e state;
 
@@ -90,36 +75,10 @@ module sqb_enc_decide
   logic [CAND_SLOTS-1:0] cand_eval;
   logic [CAND_SLOTS-1:0] cand_drop;
   mv_t [CAND_SLOTS-1:0] cand_mv;
-  logic [CAND_SLOTS-1:0][COST_W-1:0] cand_cost;
-  logic [CAND_SLOTS-1:0][6:0] cand_bits;
-  logic [CAND_SLOTS-1:0][13:0] cand_rate;
-  logic [2:0] choose_step;
-  logic [4:0][COST_W-1:0] choose_cost;
-  logic [4:0] choose_valid;
-  logic choose_found;
-  logic [1:0] issue_cand;
-  logic inter_issuing;
-  logic [1:0] rx_cand;
-  logic [CAND_SLOTS-1:0][1:0] issued;
-  logic [1:0] issued_count;
-  logic [1:0] rx_slot;
-  logic [CAND_SLOTS-1:0][4:0] cand_blocks;
-  logic [CAND_SLOTS-1:0][SATD_SUM_W-1:0] cand_satd;
+  logic cand_mc_valid;
+  mv_t cand_mc_mv;
   logic inter_done;
-
-  // SATD units: one for inter and chroma, one for I16x16 and the I4x4 loop
-  logic band1_valid;
-  logic signed [15:0][8:0] band1_row;
-  logic [1:0] band1_index;
-  logic [TAG_W-1:0] band1_tag;
-  logic blocks1_valid;
-  logic signed [15:0][8:0] blocks1;
-  logic [1:0] blocks1_column;
-  logic [TAG_W-1:0] blocks1_tag;
-  logic satd1_valid;
-  logic [15:0] satd1;
-  logic [TAG_W-1:0] satd1_tag;
-
+  logic chosen;
 
   // Intra evaluation
   logic intra_start;
@@ -129,19 +88,15 @@ module sqb_enc_decide
   logic i4_evaluated;
 
   // Chroma mode
+  logic chroma_requesting;
   logic [1:0] chroma_issue_mode;
-  logic chroma_issue_done;
-  logic [1:0] chroma_rx_mode;
-  logic [3:0] chroma_avail;
-  logic [3:0][3:0] chroma_blocks;
-  logic [3:0][SATD_SUM_W-1:0] chroma_satd;
+  logic chroma_done;
   logic [1:0] chroma_mode;
-  logic [1:0][1:0] pair_mode;
-  logic [1:0] pair_avail;
-  logic [1:0][SATD_SUM_W-1:0] pair_satd;
 
   // Choice
-  winner_e winner;
+  logic inter_win;
+  logic i16_win;
+  logic i4_win;
   logic [COST_W-1:0] best_cost;
   mv_t best_mv;
   logic [1:0] i16_mode;
@@ -161,7 +116,6 @@ module sqb_enc_decide
   logic [3:0] bound_wait;
   logic pcm;
   mb_kind_e kind;
-  logic [5:0] cbp;
   coef_header_t header;
   logic [4:0] write_row;
   logic [4:0] rec_row;
@@ -187,108 +141,14 @@ module sqb_enc_decide
   logic final_mc_chroma;
   logic unused_fields;
 
-  logic [CAND_SLOTS-1:0] cand_done;
-  logic chroma_requesting;
   logic final_intra_luma;
   logic final_intra_chroma;
-  logic [3:0] chroma_done_modes;
   logic pcm_next;
-  logic all_zero;
-  logic [3:0] luma_cbp;
-  logic [1:0] chroma_cbp;
-
-  // Lambda by QP
-  function automatic logic [LAMBDA_W-1:0] lambda_of(logic [QP_W-1:0] value);
-    case (value)
-      6'd17, 6'd18, 6'd19, 6'd20: return 7'd2;
-      6'd21, 6'd22, 6'd23: return 7'd3;
-      6'd24, 6'd25: return 7'd4;
-      6'd26, 6'd27: return 7'd5;
-      6'd28: return 7'd6;
-      6'd29, 6'd30: return 7'd7;
-      6'd31: return 7'd8;
-      6'd32: return 7'd9;
-      6'd33: return 7'd10;
-      6'd34: return 7'd12;
-      6'd35: return 7'd13;
-      6'd36: return 7'd15;
-      6'd37: return 7'd17;
-      6'd38: return 7'd19;
-      6'd39: return 7'd21;
-      6'd40: return 7'd23;
-      6'd41: return 7'd26;
-      6'd42: return 7'd30;
-      6'd43: return 7'd33;
-      6'd44: return 7'd37;
-      6'd45: return 7'd42;
-      6'd46: return 7'd47;
-      6'd47: return 7'd53;
-      6'd48: return 7'd59;
-      6'd49: return 7'd66;
-      6'd50: return 7'd74;
-      6'd51: return 7'd83;
-      default: return 7'd1;
-    endcase
-  endfunction
-
-  // Length of the signed Exp-Golomb code of a vector difference
-  function automatic logic [5:0] se_bits(logic signed [MV_W:0] value);
-    logic [MV_W+1:0] code;
-    logic [4:0] top;
-    code = (value > 0) ? (MV_W + 2)'({value, 1'b0}) - (MV_W + 2)'(1) : (MV_W + 2)'({-value, 1'b0});
-    code = code + (MV_W + 2)'(1);
-    top  = '0;
-    for (int bit_index = 0; bit_index < MV_W + 2; bit_index++) begin
-      if (code[bit_index]) begin
-        top = 5'(bit_index);
-      end
-    end
-    return {top, 1'b1};
-  endfunction
-
-  // Position of a 4x4 block in luma4x4BlkIdx order
-  function automatic logic [1:0] block_x(logic [3:0] index);
-    logic unused_bits;
-    unused_bits = ^{index[3], index[1]};
-    return {index[2], index[0]};
-  endfunction
-
-  function automatic logic [1:0] block_y(logic [3:0] index);
-    logic unused_bits;
-    unused_bits = ^{index[2], index[0]};
-    return {index[3], index[1]};
-  endfunction
-
-  // Block index from its position
-  function automatic logic [3:0] block_at(logic [1:0] x, logic [1:0] y);
-    return {y[1], x[1], y[0], x[0]};
-  endfunction
 
   // Vector inside the window's reach
   function automatic logic in_reach(mv_t value);
     return (value.x >= MV_W'(REACH_X_MIN)) && (value.x <= MV_W'(REACH_X_MAX)) &&
         (value.y >= MV_W'(REACH_Y_MIN)) && (value.y <= MV_W'(REACH_Y_MAX));
-  endfunction
-
-  // Difference of a source row and a prediction row
-  function automatic logic signed [15:0][8:0] row_diff(logic [MB_SIZE-1:0][SAMPLE_W-1:0] source,
-                                                       logic [MB_SIZE-1:0][SAMPLE_W-1:0] pred);
-    logic signed [15:0][8:0] result;
-    for (int index = 0; index < MB_SIZE; index++) begin
-      result[index] = 9'({1'b0, source[index]}) - 9'({1'b0, pred[index]});
-    end
-    return result;
-  endfunction
-
-  // Chroma row as eight Cb then eight Cr differences
-  function automatic logic signed [15:0][8:0] chroma_diff(logic [MB_SIZE-1:0][SAMPLE_W-1:0] source,
-                                                          logic [MB_SIZE-1:0][SAMPLE_W-1:0] pred);
-    logic signed [15:0][8:0] result;
-    for (int pair = 0; pair < 8; pair++) begin
-      result[pair]   = 9'({1'b0, source[2*pair]}) - 9'({1'b0, pred[2*pair]});
-      result[8+pair] = 9'({1'b0, source[2*pair+1]}) - 9'({1'b0, pred[2*pair+1]});
-    end
-    return result;
   endfunction
 
   // Macroblock handover
@@ -379,7 +239,6 @@ module sqb_enc_decide
       pos <= '0;
       setup_step <= '0;
       qp <= '0;
-      lambda <= 7'd1;
       cand_eval <= '0;
       cand_drop <= '0;
       cand_mv <= '0;
@@ -408,9 +267,6 @@ module sqb_enc_decide
         // QP, lambda, vectors and candidates
         STATE_SETUP: begin
           setup_step <= setup_step + 2'd1;
-          if (setup_step == 2'd1) begin
-            lambda <= lambda_of(qp);
-          end
           if (setup_step == 2'd0) begin
             logic signed [QP_W+2:0] offset_qp;
             offset_qp = $signed((QP_W + 3)'(frame.cfg.qp)) + (QP_W + 3)'(side_rec.qp_offset);
@@ -465,16 +321,16 @@ module sqb_enc_decide
         end
 
         STATE_CHOOSE: begin
-          if (choose_step == 3'd5) begin
+          if (chosen) begin
             state <= STATE_ROUTE;
           end
         end
 
         // Intra winners choose their chroma mode first
-        STATE_ROUTE: state <= (winner >= WIN_I16) ? STATE_CHROMA : STATE_FINAL;
+        STATE_ROUTE: state <= inter_win ? STATE_FINAL : STATE_CHROMA;
 
         STATE_CHROMA: begin
-          if (&chroma_done_modes) begin
+          if (chroma_done) begin
             state <= STATE_FINAL;
           end
         end
@@ -529,137 +385,66 @@ module sqb_enc_decide
 
   assign stat.dropped = (state == STATE_DROP) && (|cand_drop);
 
-  // Inter evaluation: the candidates' luma predictions in order, on the first SATD unit
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || frame.start || state == STATE_SETUP) begin
-      issue_cand <= '0;
-      inter_issuing <= 1'b0;
-      issued <= '0;
-      issued_count <= '0;
-      rx_slot <= '0;
-      cand_blocks <= '0;
-      cand_satd <= '0;
-    end else begin
-      if (intra_start) begin
-        inter_issuing <= 1'b1;
-      end
-
-      // Skip the candidates not evaluated; note the order of the others
-      if (inter_issuing) begin
-        if (issue_cand == 2'(CANDIDATES)) begin
-          inter_issuing <= 1'b0;
-        end else if (!cand_eval[issue_cand]) begin
-          issue_cand <= issue_cand + 2'd1;
-        end else if (mc.cmd_ready) begin
-          issue_cand <= issue_cand + 2'd1;
-          issued[issued_count] <= issue_cand;
-          issued_count <= issued_count + 2'd1;
-        end
-      end
-      if (mc.pred_valid && mc.pred_last && state == STATE_EVAL) begin
-        rx_slot <= rx_slot + 2'd1;
-      end
-      if (satd1_valid && satd1_tag < TAG_W'(CANDIDATES)) begin
-        cand_blocks[satd1_tag[1:0]] <= cand_blocks[satd1_tag[1:0]] + 5'd1;
-        cand_satd[satd1_tag[1:0]]   <= cand_satd[satd1_tag[1:0]] + SATD_SUM_W'(satd1);
-      end
-    end
-  end
-
-  assign rx_cand = issued[rx_slot];
-
-  always_comb begin
-    cand_done = '1;
-    for (int index = 0; index < CANDIDATES; index++) begin
-      cand_done[index] = !cand_eval[index] || (cand_blocks[index] == 5'd16);
-    end
-  end
-
-  assign inter_done = &cand_done && !inter_issuing;
-
-  // Vector cost of each candidate: the code bits in the first cycle of the drop count, then their
-  // product with lambda
-  always_ff @(posedge clk) begin
-    if (state == STATE_DROP) begin
-      for (int index = 0; index < CANDIDATES; index++) begin
-        logic signed [MV_W:0] dx;
-        logic signed [MV_W:0] dy;
-        dx = (MV_W + 1)'(cand_mv[index].x) - (MV_W + 1)'(mvp.x);
-        dy = (MV_W + 1)'(cand_mv[index].y) - (MV_W + 1)'(mvp.y);
-        cand_bits[index] <= 7'(se_bits(dx)) + 7'(se_bits(dy)) + 7'd1;
-      end
-    end
-    for (int index = 0; index < CANDIDATES; index++) begin
-      cand_rate[index] <= 14'(lambda) * 14'(cand_bits[index]);
-    end
-  end
-
-  always_comb begin
-    cand_cost = '0;
-    for (int index = 0; index < CANDIDATES; index++) begin
-      cand_cost[index] = COST_W'(cand_satd[index]) + COST_W'(cand_rate[index]);
-    end
-  end
+  // Candidates, chroma modes and the choice
+  sqb_enc_decide_cost #(
+      .CAND_SLOTS(CAND_SLOTS),
+      .LAMBDA_W  (LAMBDA_W)
+  ) u_cost (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (frame.start),
+      .setup           (state == STATE_SETUP),
+      .set_lambda      (state == STATE_SETUP && setup_step == 2'd1),
+      .drop            (state == STATE_DROP),
+      .start           (intra_start),
+      .eval            (state == STATE_EVAL),
+      .choose          (state == STATE_CHOOSE),
+      .chroma          (state == STATE_CHROMA),
+      .inter_done      (inter_done),
+      .chosen          (chosen),
+      .chroma_done     (chroma_done),
+      .cand_eval       (cand_eval),
+      .cand_mv         (cand_mv),
+      .mvp             (mvp),
+      .qp              (qp),
+      .lambda          (lambda),
+      .source_luma     (source_luma),
+      .source_chroma   (source_chroma),
+      .mc_valid        (cand_mc_valid),
+      .mc_mv           (cand_mc_mv),
+      .mc_ready        (mc.cmd_ready),
+      .mc_pred_valid   (mc.pred_valid),
+      .mc_pred_row     (mc.pred_row),
+      .mc_pred_data    (mc.pred_data),
+      .mc_pred_last    (mc.pred_last),
+      .chroma_req_valid(chroma_requesting),
+      .chroma_req_mode (chroma_issue_mode),
+      .intra_ready     (intra.req_ready),
+      .intra_pred_valid(intra.pred_valid),
+      .intra_pred_row  (intra.pred_row),
+      .intra_pred_data (intra.pred_data),
+      .intra_pred_avail(intra.pred_avail),
+      .intra_pred_last (intra.pred_last),
+      .i16_cost        (i16_cost),
+      .i4_total        (i4_total),
+      .i4_evaluated    (i4_evaluated),
+      .penalty         (penalty),
+      .inter_win       (inter_win),
+      .i16_win         (i16_win),
+      .i4_win          (i4_win),
+      .best_mv         (best_mv),
+      .best_cost       (best_cost),
+      .chroma_mode     (chroma_mode)
+  );
 
   // Motion compensation commands: candidates, then the winner's luma and chroma
-  assign mc.cmd_valid = (inter_issuing && issue_cand < 2'(CANDIDATES) && cand_eval[issue_cand]) ||
-      final_mc_valid;
+  assign mc.cmd_valid = cand_mc_valid || final_mc_valid;
   assign mc.cmd_chroma = final_mc_valid && final_mc_chroma;
-  assign mc.cmd_mv = final_mc_valid ? best_mv : cand_mv[issue_cand];
+  assign mc.cmd_mv = final_mc_valid ? best_mv : cand_mc_mv;
   assign mc.cmd_mx = pos.mx;
   assign mc.cmd_my = pos.my;
 
-  // First SATD unit: inter rows, then chroma rows
-  always_comb begin
-    band1_valid = 1'b0;
-    band1_row   = '0;
-    band1_index = '0;
-    band1_tag   = '0;
-    if (state == STATE_EVAL && mc.pred_valid) begin
-      band1_valid = 1'b1;
-      band1_row   = row_diff(source_luma[mc.pred_row], mc.pred_data);
-      band1_index = mc.pred_row[1:0];
-      band1_tag   = TAG_W'(rx_cand);
-    end else if (state == STATE_CHROMA && intra.pred_valid) begin
-      band1_valid = 1'b1;
-      band1_row   = chroma_diff(source_chroma[intra.pred_row[2:0]], intra.pred_data);
-      band1_index = intra.pred_row[1:0];
-      band1_tag   = TAG_W'(TAG_CHROMA) + TAG_W'(chroma_rx_mode);
-    end
-  end
-
-  sqb_enc_band #(
-      .TAG_W(TAG_W)
-  ) u_band1 (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (band1_valid),
-      .in_row    (band1_row),
-      .in_index  (band1_index),
-      .in_tag    (band1_tag),
-      .out_valid (blocks1_valid),
-      .out_block (blocks1),
-      .out_column(blocks1_column),
-      .out_tag   (blocks1_tag)
-  );
-
-  sqb_enc_satd #(
-      .TAG_W(TAG_W)
-  ) u_satd1 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (blocks1_valid),
-      .in_diff  (blocks1),
-      .in_tag   (blocks1_tag),
-      .out_valid(satd1_valid),
-      .out_satd (satd1),
-      .out_tag  (satd1_tag)
-  );
-
   // Intra evaluation: I16x16 modes, then the I4x4 loop, on the second SATD unit
-
-  assign chroma_requesting = (state == STATE_CHROMA) && !chroma_issue_done;
 
   always_comb begin
     intra.req_valid = eval_req_valid;
@@ -727,85 +512,6 @@ module sqb_enc_decide
       .bound_i4     (bound_i4)
   );
 
-  // Choice in tie order: the five costs, then one comparison a cycle, the earlier kept on a tie
-  always_ff @(posedge clk) begin
-    if (state != STATE_CHOOSE) begin
-      choose_step  <= '0;
-      choose_found <= 1'b0;
-    end else begin
-      choose_step <= choose_step + 3'd1;
-      if (choose_step == '0) begin
-        for (int index = 0; index < CANDIDATES; index++) begin
-          choose_cost[index]  <= cand_cost[index];
-          choose_valid[index] <= cand_eval[index];
-        end
-        choose_cost[WIN_I16]  <= i16_cost;
-        choose_valid[WIN_I16] <= 1'b1;
-        choose_cost[WIN_I4]   <= i4_total + penalty;
-        choose_valid[WIN_I4]  <= i4_evaluated;
-      end else if (choose_valid[choose_step-3'd1] &&
-                   (!choose_found || choose_cost[choose_step-3'd1] < best_cost)) begin
-        choose_found <= 1'b1;
-        winner <= winner_e'(choose_step - 3'd1);
-        best_cost <= choose_cost[choose_step-3'd1];
-      end
-    end
-  end
-
-  assign best_mv = (winner <= WIN_EXTERNAL) ? cand_mv[2'(winner)] : '0;
-
-  // Chroma mode of an intra winner: each mode's eight rows on the first SATD unit
-  always_ff @(posedge clk) begin
-    if (!rst_n || frame.start || state == STATE_CHOOSE) begin
-      chroma_issue_mode <= '0;
-      chroma_issue_done <= 1'b0;
-      chroma_rx_mode <= '0;
-      chroma_avail <= '0;
-      chroma_blocks <= '0;
-      chroma_satd <= '0;
-      chroma_done_modes <= '0;
-    end else begin
-      if (chroma_requesting && intra.req_ready) begin
-        chroma_issue_mode <= chroma_issue_mode + 2'd1;
-        if (chroma_issue_mode == 2'd3) begin
-          chroma_issue_done <= 1'b1;
-        end
-      end
-      if (state == STATE_CHROMA && intra.pred_valid) begin
-        if (intra.pred_row == '0) begin
-          chroma_avail[chroma_rx_mode] <= intra.pred_avail;
-        end
-        if (intra.pred_last) begin
-          chroma_rx_mode <= chroma_rx_mode + 2'd1;
-        end
-      end
-      if (satd1_valid && satd1_tag >= TAG_W'(TAG_CHROMA) && satd1_tag < TAG_W'(TAG_CHROMA + 4)) begin
-        chroma_blocks[satd1_tag[1:0]] <= chroma_blocks[satd1_tag[1:0]] + 4'd1;
-        chroma_satd[satd1_tag[1:0]]   <= chroma_satd[satd1_tag[1:0]] + SATD_SUM_W'(satd1);
-        if (chroma_blocks[satd1_tag[1:0]] == 4'd7) begin
-          chroma_done_modes[satd1_tag[1:0]] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Chroma mode of least SATD over the available modes, ties to the lower mode: pairs first
-  always_ff @(posedge clk) begin
-    for (int pair = 0; pair < 2; pair++) begin
-      logic second;
-      second = chroma_avail[2*pair+1] &&
-          (!chroma_avail[2*pair] || chroma_satd[2*pair+1] < chroma_satd[2*pair]);
-      pair_mode[pair]  <= second ? 2'(2 * pair + 1) : 2'(2 * pair);
-      pair_avail[pair] <= chroma_avail[2*pair] || chroma_avail[2*pair+1];
-      pair_satd[pair]  <= second ? chroma_satd[2*pair+1] : chroma_satd[2*pair];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    chroma_mode <= (pair_avail[1] && (!pair_avail[0] || pair_satd[1] < pair_satd[0])) ?
-        pair_mode[1] : pair_mode[0];
-  end
-
   // Final pass: the winner's predictions, then its blocks through the transform
   sqb_enc_decide_final u_final (
       .clk             (clk),
@@ -815,9 +521,9 @@ module sqb_enc_decide
       .finish          (state == STATE_DONE),
       .clear           (state == STATE_SETUP),
       .done            (final_done),
-      .inter_win       (winner <= WIN_EXTERNAL),
-      .i16_win         (winner == WIN_I16),
-      .i4_win          (winner == WIN_I4),
+      .inter_win       (inter_win),
+      .i16_win         (i16_win),
+      .i4_win          (i4_win),
       .source_luma     (source_luma),
       .source_chroma   (source_chroma),
       .mc_valid        (final_mc_valid),
@@ -877,69 +583,33 @@ module sqb_enc_decide
     end
   end
 
-  // Kind, coded block pattern and the I_PCM fallback
-
-  always_comb begin
-    logic [16:0] bound;
-    for (int group = 0; group < 4; group++) begin
-      luma_cbp[group] = (luma_counts[4*group] != '0) || (luma_counts[4*group+1] != '0) ||
-          (luma_counts[4*group+2] != '0) || (luma_counts[4*group+3] != '0);
-    end
-    if (chroma_counts != '0) begin
-      chroma_cbp = 2'd2;
-    end else if (chroma_dc_count != '0) begin
-      chroma_cbp = 2'd1;
-    end else begin
-      chroma_cbp = 2'd0;
-    end
-    all_zero = (luma_cbp == '0) && (chroma_cbp == '0) && (luma_dc_count == '0);
-    bound = 17'(HEADER_BITS) + 17'(bound_final) + ((winner == WIN_I4) ? 17'(bound_i4) : '0);
-    pcm_next = (bound > 17'(MB_BIT_LIMIT)) &&
-        !((winner <= WIN_EXTERNAL) && all_zero && best_mv == mv_skip);
-  end
-
-  always_ff @(posedge clk) begin
-    if (state == STATE_BOUND && bound_wait == 4'd9) begin
-      pcm <= pcm_next;
-      if (pcm_next) begin
-        kind <= KIND_PCM;
-      end else if (winner == WIN_I4) begin
-        kind <= KIND_I4X4;
-      end else if (winner == WIN_I16) begin
-        kind <= KIND_I16;
-      end else if (all_zero && best_mv == mv_skip) begin
-        kind <= KIND_SKIP;
-      end else begin
-        kind <= KIND_INTER;
-      end
-      cbp <= {chroma_cbp, (winner == WIN_I16) ? {4{|luma_cbp}} : luma_cbp};
-    end
-  end
-
-  // Header row
-  always_comb begin
-    header = '0;
-    header.kind = kind;
-    header.i16_mode = i16_mode;
-    header.chroma_mode = chroma_mode;
-    for (int index = 0; index < 16; index++) begin
-      header.prev_i4_flag[index] = (i4_modes[index] == i4_pred_modes[index]);
-      header.rem_i4_mode[index] = (i4_modes[index] < i4_pred_modes[index]) ?
-          3'(i4_modes[index]) : 3'(i4_modes[index] - 4'd1);
-    end
-    header.mvd.x = best_mv.x - mvp.x;
-    header.mvd.y = best_mv.y - mvp.y;
-    header.cbp = cbp;
-    header.qp = qp;
-    header.luma_counts = luma_counts;
-    header.chroma_counts = chroma_counts;
-    header.addr = pos.addr;
-    header.first_in_slice = pos.first_in_slice;
-    header.last_in_slice = pos.last_in_slice;
-    header.last_in_frame = pos.last_in_frame;
-    header.avail_a = pos.avail_a;
-    header.avail_b = pos.avail_b;
-  end
+  // Kind, pattern, I_PCM fallback and the header row
+  sqb_enc_decide_header u_header (
+      .clk            (clk),
+      .take           (state == STATE_BOUND && bound_wait == 4'd9),
+      .inter_win      (inter_win),
+      .i16_win        (i16_win),
+      .i4_win         (i4_win),
+      .best_mv        (best_mv),
+      .mvp            (mvp),
+      .mv_skip        (mv_skip),
+      .i16_mode       (i16_mode),
+      .chroma_mode    (chroma_mode),
+      .i4_modes       (i4_modes),
+      .i4_pred_modes  (i4_pred_modes),
+      .luma_counts    (luma_counts),
+      .chroma_counts  (chroma_counts),
+      .luma_dc_count  (luma_dc_count),
+      .chroma_dc_count(chroma_dc_count),
+      .bound_final    (bound_final),
+      .bound_i4       (bound_i4),
+      .pos            (pos),
+      .qp             (qp),
+      .pcm_next       (pcm_next),
+      .pcm            (pcm),
+      .kind           (kind),
+      .header         (header)
+  );
 
   // Coefficient buffer writes: transform levels, PCM samples, the header, then the commit
   always_comb begin
@@ -981,7 +651,7 @@ module sqb_enc_decide
   assign intra.commit_mv = (kind == KIND_INTER || kind == KIND_SKIP) ? best_mv : '0;
   assign intra.commit_modes = (kind == KIND_I4X4) ? i4_modes : {16{I4_DC}};
 
-  assign unused_fields = ^{pos.avail_c, pos.avail_d, side_rec.reserved, blocks1_column};
+  assign unused_fields = ^{pos.avail_c, pos.avail_d, side_rec.reserved};
 
   // Results
   assign stat.mb_valid = (state == STATE_DONE);

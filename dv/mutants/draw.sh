@@ -33,6 +33,7 @@ unit_files() {
       dma) echo "rtl/enc/sqb_enc_dma_rd.sv rtl/enc/sqb_enc_dma_wr.sv rtl/enc/sqb_enc_srcbuf.sv rtl/enc/sqb_enc_side.sv" ;;
       intra) echo "rtl/enc/sqb_enc_intra.sv rtl/enc/sqb_enc_intra_i4.sv" ;;
       decide) echo "rtl/enc/sqb_enc_decide.sv rtl/enc/sqb_enc_decide_intra.sv rtl/enc/sqb_enc_decide_final.sv" \
+        "rtl/enc/sqb_enc_decide_cost.sv rtl/enc/sqb_enc_decide_header.sv" \
         "rtl/enc/sqb_enc_mvpred.sv rtl/enc/sqb_enc_satd.sv rtl/enc/sqb_enc_band.sv rtl/enc/sqb_enc_bitbound.sv" ;;
       tq) echo "rtl/enc/sqb_enc_tq.sv rtl/enc/sqb_enc_tq_fwd.sv rtl/enc/sqb_enc_tq_quant.sv" \
         "rtl/enc/sqb_enc_tq_deq.sv rtl/enc/sqb_enc_tq_inv.sv" ;;

@@ -39,7 +39,8 @@ interfaces of ``rtl/enc`` and share the types of ``sqb_enc_pkg``.
      - ``sqb_enc_intra``, ``sqb_enc_intra_i4``
      - line store 128 x 307 (one-port macros)
    * - Mode decision
-     - ``sqb_enc_decide``, ``sqb_enc_decide_intra``, ``sqb_enc_decide_final``,
+     - ``sqb_enc_decide``, ``sqb_enc_decide_cost``, ``sqb_enc_decide_intra``,
+       ``sqb_enc_decide_final``, ``sqb_enc_decide_header``,
        ``sqb_enc_mvpred``, ``sqb_enc_satd``, ``sqb_enc_band``,
        ``sqb_enc_bitbound``
      - flops
@@ -203,27 +204,50 @@ Mode decision
 
 ``sqb_enc_decide`` takes an MB, loads its source (24 reads), its side record
 and its neighbours, computes its QP, lambda, the median predictor and the
-P_Skip vector (``sqb_enc_mvpred``), and lists its inter candidates. The vector predictor takes three cycles. It then
-runs two evaluations side by side:
+P_Skip vector (``sqb_enc_mvpred``), and lists its inter candidates. The
+vector predictor takes three cycles. It then runs two evaluations side by
+side:
 
-* the inter candidates through motion compensation, each prediction row
-  turned into differences, grouped into 4x4 blocks (``sqb_enc_band``) and
-  summed by the first SATD unit (``sqb_enc_satd``),
+* ``sqb_enc_decide_cost``: the inter candidates through motion compensation,
+  each prediction row turned into differences, grouped into 4x4 blocks
+  (``sqb_enc_band``) and summed by the first SATD unit (``sqb_enc_satd``),
 * ``sqb_enc_decide_intra``: the I16x16 modes, then the I4x4 loop, on the
   second SATD unit and the transform unit.
 
 The I4x4 loop requests the nine modes of a block on consecutive cycles, takes
 their SATDs four cycles later, chooses, sends the block through the
 transform unit and writes its reconstruction back to intra prediction, about
-30 cycles a block. The choice then takes the lowest cost in the tie order.
+30 cycles a block. The best I16x16 mode is taken by comparing every pair of
+mode SATDs at once, so the choice is one comparator deep.
+
+A candidate's cost is its SATD plus lambda times the bits of its vector
+difference. The vector cost runs over five stages from the drop count: the
+differences from the predictor, their Exp-Golomb code numbers, the position
+of each leading one, the bits, and the product with lambda. The costs are
+read only at the choice, which comes at least 16 cycles after the drop
+count, so the stages need no valid flags. The choice then takes the lowest
+cost in the tie order, one comparison a cycle.
+
 An intra winner first chooses its chroma mode on the first SATD unit. The
-final pass (``sqb_enc_decide_final``) requests the winner's predictions again, sends its luma and chroma
-blocks through the transform unit one a cycle and collects the levels (to the
-coefficient buffer), the counts and the reconstruction. ``sqb_enc_bitbound``
-sums the bit bound of the rows as they pass, and the MB becomes I_PCM when the
-bound exceeds 3,200 bits. Finally the MB's PCM rows and header row are
-written and committed, its 24 reconstruction rows are written to the REC
-buffer, and the line store, the results and frame control are told.
+final pass (``sqb_enc_decide_final``) requests the winner's predictions again,
+sends its luma and chroma blocks through the transform unit one a cycle and
+collects the levels (to the coefficient buffer), the counts and the
+reconstruction. ``sqb_enc_bitbound`` sums the bit bound of the rows as they
+pass, and ``sqb_enc_decide_header`` makes the MB I_PCM when the bound exceeds
+3,200 bits, and forms the kind, the coded block pattern and the header row.
+Finally the MB's PCM rows and header row are written and committed, its 24
+reconstruction rows are written to the REC buffer, and the line store, the
+results and frame control are told.
+
+The bit bound takes the longest code of each level over the suffix lengths
+that it can reach as the maximum of a tree of pairs, with the lengths out of
+reach masked to 0.
+
+The bound checker of the candidate costs (``sqb_enc_decide_cost_chk``)
+asserts that the vector costs have passed all stages when the choice reads
+them, that the choice always finds a winner and finds exactly one kind, that
+candidate and chroma requests are held until taken, and that the first SATD
+unit returns only candidate and chroma tags.
 
 Transform and reconstruction
 ----------------------------

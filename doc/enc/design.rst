@@ -255,7 +255,8 @@ The unit is built from these modules:
      - Magnitude and multiplier selection, carry-save multiply with the
        rounding offset, carry-propagate add, shift with clamp, four stages
    * - ``sqb_enc_tq_deq``
-     - Dequantization of one block, combinational, instantiated twice
+     - Dequantization of the chosen block, carry-save multiply with the
+       shift by QP / 6, carry-propagate add, two stages
    * - ``sqb_enc_tq_inv``
      - Inverse 4x4 core transform or Hadamard, three stages
    * - ``sqb_enc_tq_pkg``
@@ -299,7 +300,7 @@ the reconstruction adds back.
 ``in_ready`` is low during reset and in the first cycle after it, for one
 cycle whenever a DC block enters the pipeline, and while a block would start
 a DC group whose previous pass has not yet moved its last block into
-reconstruction, which happens three cycles before that pass's ``rec_last``.
+reconstruction, which happens four cycles before that pass's ``rec_last``.
 The last rule depends on ``in_kind``, so ``in_ready`` can change with it. A
 refused block must stay offered unchanged until it is taken.
 
@@ -315,7 +316,7 @@ beat. The latencies below count from the cycle in which a block moved.
    * - ``lvl`` row of a 4x4 block
      - 8 cycles, in input order
    * - ``rec`` of ``TQ_I4`` and ``TQ_INTER_LUMA``
-     - 11 cycles, in input order
+     - 12 cycles, in input order
    * - Luma or chroma DC row
      - after the AC rows of its group, 11 cycles after the group's last
        block moved
@@ -363,9 +364,11 @@ Pipeline
      - sum plus carry
    * - Shift
      - shift by ``qbits``, clamp to 2,063, sign
-   * - Dequantize
-     - level times the scale, shifted by QP / 6, or the DC value placed at
-       position 0
+   * - Dequantize, multiply
+     - level shifted by QP / 6 times the scale as a sum and a carry word,
+       or the DC value placed at position 0
+   * - Dequantize, add
+     - sum plus carry
    * - Inverse rows, columns
      - core transform, Hadamard for the luma DC, pass for the chroma DC
    * - Reconstruct
@@ -380,7 +383,9 @@ rows that a legal QP never reads.
 The quantizer keeps the product and the rounding offset in carry-save form
 and adds them in the next stage, because a full 16x14 multiply with its
 carry-propagate add does not fit one cycle at the slow corner. The
-inverse core takes its halved odd inputs prepared one stage earlier, so that
+dequantizer is split the same way: the level is shifted by QP / 6 before the
+multiply, and the partial products are reduced to a sum and a carry word
+whose add follows in the next stage. The inverse core takes its halved odd inputs prepared one stage earlier, so that
 no mode select sits in front of its adders.
 
 DC groups
@@ -403,11 +408,11 @@ scaling stages: the multiply by the level scale, the rounding add, and the
 shift. The scaled DC values release the held blocks of their group, which
 enter the inverse path in every cycle that carries no live block. A live
 block (``TQ_I4``, ``TQ_INTER_LUMA`` or a DC block) never waits, which keeps
-the I4x4 latency fixed. Both candidates are dequantized before the choice
-between them, to keep that choice off the multiply. Their level scales come
-from registers that are loaded with the block (in the quantizer's output
-stage and beside the hold register), so no table lookup sits ahead of the
-multipliers.
+the I4x4 latency fixed. The choice between the live and the held block is
+made by a register (the quantizer's ``out_live``) ahead of the dequantizer.
+Level scales come from registers that are loaded with the block (in the
+quantizer's output stage and beside the hold register), so no table lookup
+sits ahead of the multiplier.
 
 A group closes when its last block is taken and opens again when its last
 held block leaves the FIFO. While it is closed, ``in_ready`` refuses a block

@@ -101,15 +101,15 @@ module sqb_enc_tq
   // Inverse path
   logic live;
   logic replay;
-  logic inv_in_valid;
+  logic deq_in_valid;
   logic signed [DEQ_W-1:0] hold_dc;
-  core_mode_e live_mode;
-  core_mode_e hold_mode;
-  logic signed [15:0][INV_W-1:0] live_coef;
-  logic signed [15:0][INV_W-1:0] hold_coef;
-  core_mode_e inv_in_mode;
-  logic signed [15:0][INV_W-1:0] inv_in_coef;
-  tag_t inv_in_tag;
+  logic signed [15:0][LVL_W-1:0] deq_in_level;
+  scale_t deq_in_scale;
+  tag_t deq_in_tag;
+  logic deq_valid;
+  core_mode_e deq_mode;
+  logic signed [15:0][INV_W-1:0] deq_coef;
+  tag_t deq_tag;
   logic inv_valid;
   logic signed [15:0][INV_W-1:0] inv_data;
   tag_t inv_tag;
@@ -422,9 +422,9 @@ module sqb_enc_tq
   assign live = quant_live;
   assign replay = !live && hold_valid && dc_ready[hold_group];
   assign hold_pop = replay;
-  assign inv_in_valid = live || replay;
+  assign deq_in_valid = live || replay;
 
-  // Dequantize both candidates and choose after the multiply, to keep the choice off the path
+  // Look up the DC value of the held block
   always_comb begin
     if (hold_group == 1'(LUMA)) begin
       hold_dc = luma_dc_value[luma_dc_index(hold_tag.block[3:0])];
@@ -433,37 +433,32 @@ module sqb_enc_tq
     end
   end
 
-  sqb_enc_tq_deq u_deq_live (
-      .in_level (quant_level),
-      .in_dc    ('0),
-      .in_shape (quant_tag.shape),
-      .in_qp_div(quant_tag.qp_div),
-      .in_scale (quant_scale),
-      .out_mode (live_mode),
-      .out_data (live_coef)
-  );
+  // Choose the candidate ahead of the dequantizer, whose multiply starts a stage of its own
+  assign deq_in_level = live ? quant_level : hold_level;
+  assign deq_in_scale = live ? quant_scale : hold_scale;
+  assign deq_in_tag   = live ? quant_tag : hold_tag;
 
-  sqb_enc_tq_deq u_deq_hold (
-      .in_level (hold_level),
+  sqb_enc_tq_deq u_deq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (deq_in_valid),
+      .in_level (deq_in_level),
       .in_dc    (hold_dc),
-      .in_shape (hold_tag.shape),
-      .in_qp_div(hold_tag.qp_div),
-      .in_scale (hold_scale),
-      .out_mode (hold_mode),
-      .out_data (hold_coef)
+      .in_scale (deq_in_scale),
+      .in_tag   (deq_in_tag),
+      .out_valid(deq_valid),
+      .out_mode (deq_mode),
+      .out_data (deq_coef),
+      .out_tag  (deq_tag)
   );
-
-  assign inv_in_mode = live ? live_mode : hold_mode;
-  assign inv_in_coef = live ? live_coef : hold_coef;
-  assign inv_in_tag  = live ? quant_tag : hold_tag;
 
   sqb_enc_tq_inv u_inv (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (inv_in_valid),
-      .in_mode  (inv_in_mode),
-      .in_data  (inv_in_coef),
-      .in_tag   (inv_in_tag),
+      .in_valid (deq_valid),
+      .in_mode  (deq_mode),
+      .in_data  (deq_coef),
+      .in_tag   (deq_tag),
       .out_valid(inv_valid),
       .out_data (inv_data),
       .out_tag  (inv_tag)

@@ -13,7 +13,7 @@ interface sqb_enc_tq_if;
   // in_ready is low during reset and the cycle after it, for one cycle whenever a DC block
   // enters the pipeline, and while a block of TQ_I16_LUMA or a chroma pass would start a DC
   // group (luma, or Cb with Cr) whose previous pass has not yet moved its last block into
-  // reconstruction, which happens three cycles before that pass's rec_last. in_ready can
+  // reconstruction, which happens four cycles before that pass's rec_last. in_ready can
   // depend on in_kind. A refused block stays offered unchanged until it is taken.
 
   // Levels
@@ -24,7 +24,7 @@ interface sqb_enc_tq_if;
   // nonzero levels in the row.
 
   // Reconstruction
-  // TQ_I4 and TQ_INTER_LUMA blocks come back 11 cycles after they moved, in input order. Blocks
+  // TQ_I4 and TQ_INTER_LUMA blocks come back 12 cycles after they moved, in input order. Blocks
   // of a pass with a DC group come back after that group's DC row, in input order. rec_last
   // marks the last block of a pass, and by then every lvl beat of the pass has been sent.
 

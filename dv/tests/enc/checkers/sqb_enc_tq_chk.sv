@@ -24,7 +24,7 @@ module sqb_enc_tq_chk
     input logic signed [CHROMA_BLOCKS-1:0][DEQ_W-1:0] chroma_dc_value
 );
   localparam int unsigned LVL_LATENCY = 8;
-  localparam int unsigned REC_LATENCY = 11;
+  localparam int unsigned REC_LATENCY = 12;
   localparam int unsigned OUTSTANDING_W = 7;
   localparam int unsigned OUTSTANDING_MAX = 64;
   localparam int signed COEF_LIMIT = 32767;

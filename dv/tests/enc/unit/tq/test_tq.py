@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 import tq_reference as ref
 
 LVL_LATENCY = 8
-REC_LATENCY = 11
+REC_LATENCY = 12
 DC_ROWS = (ref.ROW_LUMA_DC, ref.ROW_CHROMA_DC)
 LIVE_KINDS = (ref.TQ_I4, ref.TQ_INTER_LUMA)
 DRAIN_CYCLES = 120

@@ -19,6 +19,9 @@ module sqb_enc_refwin
   localparam int unsigned LUMA_SPAN = WINDOW_ABOVE + MB_SIZE + WINDOW_ABOVE + 1;
   localparam int unsigned CHROMA_SPAN = WINDOW_CHROMA_ABOVE + MB_SIZE / 2 + WINDOW_CHROMA_ABOVE + 1;
   localparam int unsigned SAMPLES_READ = 3 * MB_SIZE;
+  localparam int unsigned SELECT_W = 6;
+  localparam int unsigned BANK_SLOTS = 2 ** BANK_W;
+  localparam int unsigned SAMPLE_SLOTS = 2 ** SELECT_W;
   localparam int unsigned COORD_W = DIM_W + 1;
 
   // One group of four strips as requested and landed
@@ -37,7 +40,8 @@ module sqb_enc_refwin
   logic [DIM_W:0] luma_height;
   logic [DIM_W:0] chroma_height;
 
-  // Strides for the rows above the macroblock row, set up after the frame starts
+  // Row strides, set up after the frame starts
+  logic [AXI_AW-1:0] stride1;
   logic [AXI_AW-1:0] stride16;
   logic [AXI_AW-1:0] stride8;
   logic [AXI_AW-1:0] stride10;
@@ -56,6 +60,8 @@ module sqb_enc_refwin
   logic [AXI_AW-1:0] row_chroma;
   logic [AXI_AW-1:0] top_luma;
   logic [AXI_AW-1:0] top_chroma;
+  logic [AXI_AW-1:0] next_top_luma;
+  logic [AXI_AW-1:0] next_top_chroma;
   logic [AXI_AW-1:0] luma_addr;
   logic [AXI_AW-1:0] chroma_addr;
   logic [DIM_W:0] luma_top;
@@ -117,9 +123,11 @@ module sqb_enc_refwin
   logic [ROW_W-1:0] bank_row;
   logic [2:0][BANK_W-1:0] bank_select;
   logic [WINDOW_BANKS-1:0][AXI_DW-1:0] bank_data;
-  logic [WIN_SAMPLES-1:0][5:0] select_q;
+  logic [BANK_SLOTS-1:0][AXI_DW-1:0] bank_slots;
+  logic [WIN_SAMPLES-1:0][SELECT_W-1:0] select_q;
   logic [2:0][BANK_W-1:0] select_bank_q;
   logic [SAMPLES_READ-1:0][SAMPLE_W-1:0] row_samples;
+  logic [SAMPLE_SLOTS-1:0][SAMPLE_W-1:0] sample_slots;
 
   assign flush_n = rst_n && !frame.start;
   assign mb_cols = (MB_COL_W + 1)'(frame.cfg.width >> 4);
@@ -137,6 +145,7 @@ module sqb_enc_refwin
     end else if (setup != '0) begin
       setup <= setup - 2'd1;
     end
+    stride1  <= frame.cfg.ref_stride;
     stride16 <= frame.cfg.ref_stride << 4;
     stride8  <= frame.cfg.ref_stride << 3;
     stride10 <= stride8 + (frame.cfg.ref_stride << 1);
@@ -206,9 +215,9 @@ module sqb_enc_refwin
     end else if (rd.req_valid && rd.req_ready) begin
       issue_row <= issue_row + 7'd1;
       if (in_luma) begin
-        luma_addr <= luma_addr + frame.cfg.ref_stride;
+        luma_addr <= luma_addr + stride1;
       end else begin
-        chroma_addr <= chroma_addr + frame.cfg.ref_stride;
+        chroma_addr <= chroma_addr + stride1;
       end
       if (group_issued) begin
         issue_open <= 1'b0;
@@ -219,11 +228,9 @@ module sqb_enc_refwin
           issue_active <= ((MB_ROW_W + 1)'(issue_my) + (MB_ROW_W + 1)'(1) < mb_rows);
           row_luma <= row_luma + stride16;
           row_chroma <= row_chroma + stride8;
-
-          // Top row of the next window, 26 luma and 13 chroma rows above the macroblock row
           if (issue_my != '0) begin
-            top_luma   <= row_luma - stride10;
-            top_chroma <= row_chroma - stride5;
+            top_luma   <= next_top_luma;
+            top_chroma <= next_top_chroma;
           end
         end else begin
           issue_gx <= issue_gx + GROUP_W'(1);
@@ -234,6 +241,13 @@ module sqb_enc_refwin
     end
   end
 
+  // Form the top row of the next window, 26 luma and 13 chroma rows above the macroblock row,
+  // a cycle ahead of its use. row_luma and row_chroma change only at the end of a macroblock row,
+  // and the next end is far more than a cycle away, so the subtract stays off the issue path.
+  always_ff @(posedge clk) begin
+    next_top_luma   <= row_luma - stride10;
+    next_top_chroma <= row_chroma - stride5;
+  end
 
   // Landing order of the requested groups
   sqb_fifo #(
@@ -458,24 +472,29 @@ module sqb_enc_refwin
         column = $signed({1'b0, bank_width}) - (COORD_W + 1)'(1);
       end
       if (bank_chroma) begin
-        select_q[index] <= 6'(((COORD_W'(column) - strip_start) << 1) + COORD_W'(index % 2));
+        select_q[index] <= SELECT_W'(((COORD_W'(column) - strip_start) << 1) + COORD_W'(index % 2));
       end else begin
-        select_q[index] <= 6'(COORD_W'(column) - strip_start);
+        select_q[index] <= SELECT_W'(COORD_W'(column) - strip_start);
       end
     end
     select_bank_q <= bank_select;
   end
 
-  // Last cycle: pick each sample from the strips read
+  // Last cycle: pick each sample from the strips read. Both selects cover the whole range of
+  // their index with zero rows past the banks and samples, so that no read passes an array end.
+  assign bank_slots = (BANK_SLOTS * AXI_DW)'(bank_data);
+
   always_comb begin
     for (int index = 0; index < 3; index++) begin
-      row_samples[index*MB_SIZE+:MB_SIZE] = bank_data[select_bank_q[index]];
+      row_samples[index*MB_SIZE+:MB_SIZE] = bank_slots[select_bank_q[index]];
     end
   end
 
+  assign sample_slots = (SAMPLE_SLOTS * SAMPLE_W)'(row_samples);
+
   always_ff @(posedge clk) begin
     for (int index = 0; index < WIN_SAMPLES; index++) begin
-      win.rsp_data[index*SAMPLE_W+:SAMPLE_W] <= row_samples[select_q[index]];
+      win.rsp_data[index*SAMPLE_W+:SAMPLE_W] <= sample_slots[select_q[index]];
     end
   end
 endmodule

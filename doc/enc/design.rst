@@ -160,7 +160,9 @@ last column) has landed. Only rows inside the coded frame are fetched.
 A lookup clamps the run's columns and the row to the coded frame, reads the
 three banks that hold the first clamped column and the two strips after it,
 and selects each sample of the run. Lookups take four cycles
-(``WIN_LATENCY``). The bank of a strip follows from the bank of the current
+(``WIN_LATENCY``). The strip and sample selects read arrays that are padded
+with zero rows to the full range of their index, so that no read can pass an
+array end and the netlist has no free values there. The bank of a strip follows from the bank of the current
 MB's own strip, which moves by one bank a column and starts each row at the
 first bank of the set that row's first group landed in.
 

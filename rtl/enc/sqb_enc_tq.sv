@@ -22,6 +22,9 @@ module sqb_enc_tq
   localparam int unsigned REC_ROUND = 32;
   localparam int unsigned REC_SHIFT = 6;
   localparam logic signed [INV_W-1:0] SAMPLE_MAX = 255;
+  localparam int unsigned SCALE_ROWS = NORM_W + 1;
+  localparam int unsigned SCALE_LEVELS = 3;
+  localparam int unsigned SCALE_OFFSET = 4;
 
   // Input acceptance
   logic ready_q;
@@ -119,9 +122,11 @@ module sqb_enc_tq
   logic scale_group;
   logic [SHIFT_W-1:0] scale_shift_left;
   logic [SHIFT_W-1:0] scale_shift_right;
-  logic [SCALE_W-1:0] scale_addend;
-  logic signed [15:0][SCALE_W-1:0] scale_product;
-  logic signed [15:0][SCALE_W-1:0] scale_choices[8];
+  logic [15:0][SCALE_W-1:0] scale_sum;
+  logic [15:0][SCALE_W-1:0] scale_carry;
+  logic [15:0][SCALE_W-1:0] scale_sum_next;
+  logic [15:0][SCALE_W-1:0] scale_carry_next;
+  logic [NORM_W-1:0] dc_norm;
   logic [SHIFT_W-1:0] shift_left_next;
   logic [SHIFT_W-1:0] shift_right_next;
   logic [SCALE_W-1:0] addend_next;
@@ -136,6 +141,41 @@ module sqb_enc_tq
   logic [COEF_W-1:0] lvl_data_next;
   logic [COUNT_W-1:0] lvl_count_next;
   logic [COEF_ROW_W-1:0] lvl_row_next;
+
+  // Multiply a DC coefficient by its level scale times 16 and add the rounding term, as a sum
+  // and a carry word through 3:2 compressors. The carry-propagate add is left to the next stage,
+  // because a variable multiply with its add misses the clock.
+  function automatic logic [1:0][SCALE_W-1:0] scale_multiply(logic [SCALE_W-1:0] value,
+                                                             logic [NORM_W-1:0] multiplier,
+                                                             logic [SCALE_W-1:0] addend);
+    logic [SCALE_ROWS-1:0][SCALE_W-1:0] rows;
+    logic [SCALE_ROWS-1:0][SCALE_W-1:0] next_rows;
+    int count;
+    int next_count;
+    for (int bit_index = 0; bit_index < NORM_W; bit_index++) begin
+      rows[bit_index] = multiplier[bit_index] ? (value << (bit_index + SCALE_OFFSET)) : '0;
+    end
+    rows[NORM_W] = addend;
+    count = SCALE_ROWS;
+    for (int level = 0; level < SCALE_LEVELS; level++) begin
+      next_rows = '0;
+      next_count = 0;
+      for (int row = 0; row < SCALE_ROWS; row++) begin
+        if ((row % 3 == 0) && (row + 2 < count)) begin
+          next_rows[next_count] = rows[row] ^ rows[row+1] ^ rows[row+2];
+          next_rows[next_count+1] = ((rows[row] & rows[row+1]) | (rows[row] & rows[row+2]) |
+                                     (rows[row+1] & rows[row+2])) << 1;
+          next_count = next_count + 2;
+        end else if ((row >= count - count % 3) && (row < count)) begin
+          next_rows[next_count] = rows[row];
+          next_count = next_count + 1;
+        end
+      end
+      rows = next_rows;
+      count = next_count;
+    end
+    return {rows[1], rows[0]};
+  endfunction
 
   // Sort the incoming block into its DC group
   assign in_group_valid = (tq.in_kind == TQ_I16_LUMA) || (tq.in_kind == TQ_INTRA_CHROMA) ||
@@ -521,31 +561,31 @@ module sqb_enc_tq
     end
   end
 
+  // Reduce the DC block's partial products and its rounding term to a sum and a carry word
+  assign dc_norm = NORM[inv_tag.qp_rem][0];
+
+  always_comb begin
+    for (int position = 0; position < 16; position++) begin
+      {scale_carry_next[position], scale_sum_next[position]} = scale_multiply(
+          SCALE_W'($signed(inv_data[position])), dc_norm, addend_next);
+    end
+  end
+
   always_ff @(posedge clk) begin
     scale_group <= (inv_tag.shape == SHAPE_LUMA_DC) ? 1'(LUMA) : 1'(CHROMA);
     scale_shift_left <= shift_left_next;
     scale_shift_right <= shift_right_next;
-    scale_addend <= addend_next;
-    scale_product <= scale_choices[inv_tag.qp_rem];
+    scale_sum <= scale_sum_next;
+    scale_carry <= scale_carry_next;
   end
 
-  // Take the product for every level scale and choose by QP % 6 after the multiply
-  always_comb begin
-    for (int remainder = 0; remainder < 8; remainder++) begin
-      for (int position = 0; position < 16; position++) begin
-        scale_choices[remainder][position] =
-            SCALE_W'($signed(inv_data[position]) * $signed({1'b0, NORM[remainder][0], 4'b0000}));
-      end
-    end
-  end
-
-  // Add the rounding term
+  // Add the carry word
   always_ff @(posedge clk) begin
     round_group <= scale_group;
     round_shift_left <= scale_shift_left;
     round_shift_right <= scale_shift_right;
     for (int position = 0; position < 16; position++) begin
-      round_sum[position] <= scale_product[position] + scale_addend;
+      round_sum[position] <= scale_sum[position] + scale_carry[position];
     end
   end
 

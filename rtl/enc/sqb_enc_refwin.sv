@@ -72,6 +72,10 @@ module sqb_enc_refwin
   logic last_group;
   logic group_issued;
   logic in_luma;
+  logic [6:0] issue_luma_rows;
+  logic [6:0] issue_last_row;
+  logic [2:0] issue_beats;
+  logic issue_last_group;
 
   // Group landing
   logic descriptor_ready;
@@ -180,15 +184,16 @@ module sqb_enc_refwin
         3'(GROUP_MBS);
   end
 
-  // Request a group into a set that no macroblock needs, one row a burst, luma rows first
+  // Request a group into a set that no macroblock needs, one row a burst, luma rows first. The
+  // group's row counts, burst length and last flag are registered when it opens, because the
+  // frame settings reach them through adds and compares that are too slow ahead of the enables.
   assign set_free = (issue_seq - released_seq) < SEQ_W'(SETS);
   assign last_group = ((GROUP_W + 1)'(issue_gx) == groups - (GROUP_W + 1)'(1));
-  assign in_luma = (issue_row < issue_group.luma_rows);
+  assign in_luma = (issue_row < issue_luma_rows);
   assign rd.req_valid = issue_active && issue_open && !frame.stop;
   assign rd.req_addr = in_luma ? luma_addr : chroma_addr;
-  assign rd.req_beats = BURST_W'(issue_group.beats);
-  assign group_issued = rd.req_valid && rd.req_ready &&
-      (issue_row == issue_group.luma_rows + 7'(issue_group.chroma_rows) - 7'd1);
+  assign rd.req_beats = BURST_W'(issue_beats);
+  assign group_issued = rd.req_valid && rd.req_ready && (issue_row == issue_last_row);
 
   always_ff @(posedge clk) begin
     if (!flush_n) begin
@@ -198,6 +203,10 @@ module sqb_enc_refwin
       issue_gx <= '0;
       issue_my <= '0;
       issue_row <= '0;
+      issue_luma_rows <= '0;
+      issue_last_row <= '0;
+      issue_beats <= '0;
+      issue_last_group <= 1'b0;
       row_luma <= frame.cfg.ref_luma;
       row_chroma <= frame.cfg.ref_chroma;
       top_luma <= frame.cfg.ref_luma;
@@ -207,9 +216,13 @@ module sqb_enc_refwin
     end else if (issue_active && !issue_open) begin
       // Open a group once its set is free: first rows at the top of the window
       if (set_free && setup == '0 && descriptor_ready) begin
-        issue_open  <= 1'b1;
-        issue_row   <= '0;
-        luma_addr   <= top_luma + AXI_AW'({issue_gx, 6'd0});
+        issue_open <= 1'b1;
+        issue_row <= '0;
+        issue_luma_rows <= issue_group.luma_rows;
+        issue_last_row <= issue_group.luma_rows + 7'(issue_group.chroma_rows) - 7'd1;
+        issue_beats <= issue_group.beats;
+        issue_last_group <= last_group;
+        luma_addr <= top_luma + AXI_AW'({issue_gx, 6'd0});
         chroma_addr <= top_chroma + AXI_AW'({issue_gx, 6'd0});
       end
     end else if (rd.req_valid && rd.req_ready) begin
@@ -222,7 +235,7 @@ module sqb_enc_refwin
       if (group_issued) begin
         issue_open <= 1'b0;
         issue_seq  <= issue_seq + SEQ_W'(1);
-        if (last_group) begin
+        if (issue_last_group) begin
           issue_gx <= '0;
           issue_my <= issue_my + MB_ROW_W'(1);
           issue_active <= ((MB_ROW_W + 1)'(issue_my) + (MB_ROW_W + 1)'(1) < mb_rows);

@@ -145,9 +145,8 @@ module sqb_enc_tq
   // Multiply a DC coefficient by its level scale times 16 and add the rounding term, as a sum
   // and a carry word through 3:2 compressors. The carry-propagate add is left to the next stage,
   // because a variable multiply with its add misses the clock.
-  function automatic logic [1:0][SCALE_W-1:0] scale_multiply(logic [SCALE_W-1:0] value,
-                                                             logic [NORM_W-1:0] multiplier,
-                                                             logic [SCALE_W-1:0] addend);
+  function automatic logic [1:0][SCALE_W-1:0] scale_multiply(
+      logic [SCALE_W-1:0] value, logic [NORM_W-1:0] multiplier, logic [SCALE_W-1:0] addend);
     logic [SCALE_ROWS-1:0][SCALE_W-1:0] rows;
     logic [SCALE_ROWS-1:0][SCALE_W-1:0] next_rows;
     int count;
@@ -158,7 +157,7 @@ module sqb_enc_tq
     rows[NORM_W] = addend;
     count = SCALE_ROWS;
     for (int level = 0; level < SCALE_LEVELS; level++) begin
-      next_rows = '0;
+      next_rows  = '0;
       next_count = 0;
       for (int row = 0; row < SCALE_ROWS; row++) begin
         if ((row % 3 == 0) && (row + 2 < count)) begin
@@ -171,7 +170,7 @@ module sqb_enc_tq
           next_count = next_count + 1;
         end
       end
-      rows = next_rows;
+      rows  = next_rows;
       count = next_count;
     end
     return {rows[1], rows[0]};
@@ -566,8 +565,8 @@ module sqb_enc_tq
 
   always_comb begin
     for (int position = 0; position < 16; position++) begin
-      {scale_carry_next[position], scale_sum_next[position]} = scale_multiply(
-          SCALE_W'($signed(inv_data[position])), dc_norm, addend_next);
+      {scale_carry_next[position], scale_sum_next[position]} =
+          scale_multiply(SCALE_W'($signed(inv_data[position])), dc_norm, addend_next);
     end
   end
 

@@ -39,7 +39,7 @@ module sqb_enc_tq_deq
     end
     count = TREE_ROWS;
     for (int level = 0; level < TREE_LEVELS; level++) begin
-      next_rows = '0;
+      next_rows  = '0;
       next_count = 0;
       for (int row = 0; row < TREE_ROWS; row++) begin
         if ((row % 3 == 0) && (row + 2 < count)) begin
@@ -52,7 +52,7 @@ module sqb_enc_tq_deq
           next_count = next_count + 1;
         end
       end
-      rows = next_rows;
+      rows  = next_rows;
       count = next_count;
     end
     return {rows[1], rows[0]};
@@ -88,8 +88,8 @@ module sqb_enc_tq_deq
         for (int position = 0; position < 16; position++) begin
           logic [DEQ_W-1:0] shifted;
           shifted = DEQ_W'($signed(in_level[position])) << in_tag.qp_div;
-          {carry_next[position], sum_next[position]} = multiply(
-              shifted, in_scale[position_class(position[2], position[0])]);
+          {carry_next[position], sum_next[position]} =
+              multiply(shifted, in_scale[position_class(position[2], position[0])]);
         end
         if (in_tag.shape == SHAPE_AC) begin
           sum_next[0]   = in_dc;

@@ -12,12 +12,21 @@ set platform [file join $::env(FLOW_HOME) platforms asap7]
 set lib_dir [file join $platform lib NLDM]
 set macros {fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeregfile_64x64}
 
+# Read one library file, and stop if a pattern matches none or several
+proc read_one_liberty {pattern} {
+  set matches [lsort [glob -nocomplain $pattern]]
+  if {[llength $matches] != 1} {
+    error "synth: $pattern matches [llength $matches] library files, not one"
+  }
+  read_liberty [lindex $matches 0]
+}
+
 # Read the slow-corner cells and the macros
 puts "synth: reading the slow-corner libraries"
 foreach name {AO OA INVBUF SIMPLE} {
-  read_liberty [glob [file join $lib_dir asap7sc7p5t_${name}_RVT_SS_nldm_*.lib.gz]]
+  read_one_liberty [file join $lib_dir asap7sc7p5t_${name}_RVT_SS_nldm_*.lib.gz]
 }
-read_liberty [glob [file join $lib_dir asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]]
+read_one_liberty [file join $lib_dir asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
 foreach macro $macros { read_liberty [file join $lib_dir $macro.lib] }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
@@ -47,9 +56,13 @@ read_rtl {*}$options {*}$sources
 link_design $top
 read_sdc [file join $root syn sqb_top.sdc]
 
-# Build at the slow corner
+# Build at the slow corner with the draw and the thread count fixed, and aim at 90% of the
+# period. The unit figures time the nets that the build leaves to layout without buffers, and came
+# out up to 200 ps behind the build's own estimate at the full period.
 puts "synth: building the netlist"
-synthesize -effort medium -stages [file join $out_dir stages]
+set_thread_count 1
+set_layout_estimate -figures {aim 0.9}
+synthesize -effort medium -seed 0 -stages [file join $out_dir stages]
 write_netlist [file join $out_dir $top.v]
 
 # Report area, cells and memories

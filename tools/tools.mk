@@ -7,7 +7,8 @@ ELAB_CMD = gatesyn lint --top $(ELAB_TOP) --rules chip --no-latches \
   $(foreach model,$(MACRO_MODELS),--ours $(model)) -f $(ELAB_DIR)/design.f
 
 # Synthesis of the default build of one block at the slow corner
-SYNTH_CMD = SYNTH_TOP=$(SYNTH_TOP) SYNTH_UNITS="$(SYNTH_UNITS)" SYNTH_DIR=$(SYNTH_DIR) gatesyn tools/synth.tcl
+SYNTH_CMD = SYNTH_TOP=$(SYNTH_TOP) SYNTH_UNITS="$(SYNTH_UNITS)" SYNTH_DIR=$(SYNTH_DIR) gatesyn tools/synth.tcl && \
+  echo "synth: netlist sha256 $$(sha256sum < $(SYNTH_DIR)/$(SYNTH_TOP).v | cut -d' ' -f1)"
 
 # Layout of one design unit: synthesis into the flow's netlist, then the stock flow on the router
 PNR_UNIT ?= wbuf

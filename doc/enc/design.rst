@@ -406,8 +406,8 @@ use the shared quantizer with their own multiplier, offset and shift.
 AC blocks of a group are held in a 24-entry FIFO (``sqb_ram_fifo``) with
 their levels and prediction. The DC block runs through the inverse core as
 a Hadamard (luma) or after a 2x2 transform (chroma) and then through three
-scaling stages: the multiply by the level scale, the rounding add, and the
-shift. The scaled DC values release the held blocks of their group, which
+scaling stages: the multiply by the level scale with the rounding term in
+carry-save form, the carry-propagate add, and the shift. The scaled DC values release the held blocks of their group, which
 enter the inverse path in every cycle that carries no live block. A live
 block (``TQ_I4``, ``TQ_INTER_LUMA`` or a DC block) never waits, which keeps
 the I4x4 latency fixed. The choice between the live and the held block is

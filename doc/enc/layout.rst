@@ -1,0 +1,125 @@
+Encoder block layout
+====================
+
+The encoder block is about 217,000 cells, so it is laid out unit by unit
+from the config (``syn/pnr/config.mk``) and constraints file
+(``syn/sqb_top.sdc``) that the BNN and HDR units use, at 450 MHz in ASAP7.
+Seven layouts cover the thirteen units of ``sqb_enc_top``. Each has a
+flat-port wrapper (``syn/sqb_enc_<unit>_flat.sv``) and a floorplan file
+(``syn/pnr/units/enc_<unit>.mk``), and you run it with
+``make pnr PNR_UNIT=enc_<unit>`` and prove it with
+``make equiv PNR_UNIT=enc_<unit>``. An encoder unit takes the encoder file
+list (``rtl/sqb_enc_default.f``) without its top, and synthesis keeps what
+the wrapper instantiates. Ports are timed against the virtual clock at
+100 ps of latency.
+
+Layouts
+-------
+
+The wrappers are written by ``syn/enc_flat.py`` from ``sqb_enc_top``. A
+layout that holds several units wires them as the top does, and every
+interface signal that crosses the layout's edge becomes a port named
+``<interface>_<signal>`` (for example ``rd_win_req_addr``). Run
+``python3 syn/enc_flat.py`` again after a change to an interface or to the
+port list of a unit.
+
+==============  ================================================  ==============================
+Layout          Units                                             Reason for sharing
+==============  ================================================  ==============================
+enc_host        ``sqb_enc_regs``, ``sqb_enc_ctrl``                The frame queue and the control
+                                                                  and status registers pass
+                                                                  between them only.
+enc_dma         ``sqb_enc_dma_rd``, ``sqb_enc_dma_wr``,           The source and side-information
+                ``sqb_enc_srcbuf``, ``sqb_enc_side``              fetchers read through the read
+                                                                  DMA, and the four share the file
+                                                                  list ``rtl/enc/dma.f``.
+enc_window      ``sqb_enc_refwin``, ``sqb_enc_mc``                Motion compensation reads the
+                                                                  window banks every cycle.
+enc_intra       ``sqb_enc_intra``                                 alone
+enc_decide      ``sqb_enc_decide`` and its submodules             alone
+enc_tq          ``sqb_enc_tq`` and its submodules                 alone
+enc_coder       ``sqb_enc_cavlc``, ``sqb_enc_stream``             The entropy coder's code stream
+                                                                  goes only to the stream writer.
+==============  ================================================  ==============================
+
+Memories
+--------
+
+Every RAM of the block sits behind the RAM wrappers of ``rtl/common``, which
+map it to the platform's macros by its shape. No RAM of the encoder needs a
+macro that the wrappers did not map before.
+
+===========================  ==================  =================  ================================
+Memory                       Unit                Shape (words x     Macros
+                                                 bits)
+===========================  ==================  =================  ================================
+Reference window banks       ``sqb_enc_refwin``  12 x 108 x 128     12 fakeram7_256x256
+Line store                   ``sqb_enc_intra``   128 x 307          2 fakeram7_256x256
+Source buffer                ``sqb_enc_srcbuf``  3 x 64 x 128       6 fakeregfile_64x64
+REC buffer                   ``sqb_enc_dma_wr``  3 x 64 x 128       6 fakeregfile_64x64
+Side-information FIFO        ``sqb_enc_side``    64 x 128           2 fakeregfile_64x64
+Coefficient buffer           ``sqb_enc_cavlc``   64 x 256           4 fakeregfile_64x64
+Neighbour count store        ``sqb_enc_cavlc``   2 x 64 x 40        2 fakeregfile_64x64
+Stream buffer                ``sqb_enc_stream``  64 x 145           3 fakeregfile_64x64
+Transform hold FIFO          ``sqb_enc_tq``      24 x 338           6 fakeregfile_64x64
+===========================  ==================  =================  ================================
+
+A window bank fills less than a quarter of its 256x256 macro, because the
+one-port wrapper maps every RAM of 65 to 256 words and more than 39 bits to
+that macro. The 12 banks take 33,500 um2 of macro area.
+
+Results
+-------
+
+The layouts of ``enc_dma``, ``enc_intra`` and ``enc_coder`` ran on the RTL
+of commit ``8c83f1e``, ``enc_host`` and ``enc_decide`` on ``9f3726e`` and
+``enc_tq`` on ``53e332c``. The window layout ran on ``8c83f1e``, before the
+window top subtract left the issue path of the reference window.
+
+==========  =========  ===============  =======  ======  ===========  ======================  ======================
+Layout      Die (um)   Cell area (um2)  Cells    Macros  Nets routed  Slow setup / hold (ps)  Fast setup / hold (ps)
+==========  =========  ===============  =======  ======  ===========  ======================  ======================
+enc_host    100 x 100  2,699            22,481   0       21,702       +254.6 / +33.2          +673.3 / +9.3
+enc_dma     150 x 150  5,638            23,113   14      22,812       +112.7 / +36.1          +509.1 / +15.2
+enc_window  280 x 280  42,361           74,350   12      75,151       -58.5 / +66.1           +451.0 / +10.9
+enc_intra   140 x 140  8,455            25,164   2       25,254       +670.1 / +32.2          +755.3 / +10.4
+enc_decide  210 x 210  16,500           141,255  0       139,890      +154.8 / +50.3          +532.7 / +17.0
+enc_tq      180 x 180  10,650           74,187   6       78,165       +524.5 / +75.4          +702.8 / +7.0
+enc_coder   130 x 130  4,700            24,321   9       22,894       +249.8 / +35.4          +604.1 / +15.8
+==========  =========  ===============  =======  ======  ===========  ======================  ======================
+
+Every layout routes every net with no router DRC violation. All but the
+window meet setup and hold at both corners. The window misses setup at the
+slow corner by 58.5 ps on 14 ends, from ``stride10`` through a ripple-carry
+subtract to ``top_luma`` in ``sqb_enc_refwin``, which is the subtract that
+commit ``e4b4584`` took off that path. The figures come from
+``make pnr PNR_UNIT=enc_<unit>``, and ``tools/logs/pnr_enc_<unit>.txt``
+keeps an excerpt of each run.
+
+The window's registers see 196 to 449 ps of clock tree at the slow corner,
+far more than the 100 ps of the port clock, so its inputs took about 20,000
+hold buffers. A ``PORT_CLOCK_LATENCY`` in its floorplan file, as the
+scratchpad has, would cut that padding.
+
+Equivalence
+-----------
+
+``make equiv`` refuses the reference of every encoder layout, because the
+reference holds x values. Most of them are not in the RTL. The reference
+writer builds a register that an ``if`` and an exclusive ``else if`` load,
+with no final ``else``, as a parallel select whose default is x, behind the
+register's enable, so the x is never loaded. A four-line register with a
+ready signal that excludes the running state shows it, and the same register
+without the exclusion gives no x. The proof takes the reference's x values
+as free, under which the netlist must agree with every value that an x can
+take, so an x that a register could load would fail the proof. The table gives the proofs run by hand with
+the job that ``tools/eqcheck_unit.sh`` writes, on the reference that it
+refused. Only exit 0 counts as a pass.
+
+===========  ================================  ======================================
+Layout       ``make equiv``                    Proof by hand, x values free
+===========  ================================  ======================================
+enc_dma      refused (x)                       equivalent, 112 s
+enc_intra    refused (x)                       equivalent, 334 s
+enc_coder    refused (x)                       equivalent, 153 s
+===========  ================================  ======================================

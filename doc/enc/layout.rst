@@ -104,8 +104,9 @@ scratchpad has, would cut that padding.
 Equivalence
 -----------
 
-``make equiv`` refuses the reference of every encoder layout, because the
-reference holds x values. Most of them are not in the RTL. The reference
+``make equiv`` proves the transform unit's layout (``enc_tq``) in 59 s. It
+refuses the reference of every other encoder layout, because the reference
+holds x values. Most of them are not in the RTL. The reference
 writer builds a register that an ``if`` and an exclusive ``else if`` load,
 with no final ``else``, as a parallel select whose default is x, behind the
 register's enable, so the x is never loaded. A four-line register with a
@@ -119,6 +120,7 @@ refused. Only exit 0 counts as a pass.
 ===========  ================================  ======================================
 Layout       ``make equiv``                    Proof by hand, x values free
 ===========  ================================  ======================================
+enc_tq       exit 0, equivalent, 59 s          not needed
 enc_dma      refused (x)                       equivalent, 112 s
 enc_intra    refused (x)                       equivalent, 334 s
 enc_coder    refused (x)                       equivalent, 153 s

@@ -23,6 +23,7 @@ module sqb_enc_ctrl
 );
   typedef enum logic [2:0] {
     STATE_IDLE,
+    STATE_START,
     STATE_RUN,
     STATE_DRAIN,
     STATE_TEARDOWN,
@@ -56,9 +57,9 @@ module sqb_enc_ctrl
   logic [MB_ADDR_W:0] decided_count;
   logic [MB_ADDR_W:0] committed_count;
   logic [MB_ADDR_W:0] coded_count;
+  logic finished;
   logic done_ready;
-  logic done_check;
-  logic teardown_ready;
+  logic stopped;
   logic [MB_ADDR_W-1:0] current_addr;
   logic coder_last;
   logic stream_flushed;
@@ -99,8 +100,7 @@ module sqb_enc_ctrl
 
   // Hand a macroblock to mode decision once every fetcher holds its data
   assign present = fetch_win.present && fetch_src.present && fetch_side.present;
-  // The fetchers clear their state at the frame start, so their flags are stale in that cycle
-  assign mb.valid = (state == STATE_RUN) && !frame.start && !walk_done && present;
+  assign mb.valid = (state == STATE_RUN) && !walk_done && present;
   assign mb.pos = pos;
   assign handover = mb.valid && mb.ready;
 
@@ -114,7 +114,7 @@ module sqb_enc_ctrl
   assign fetch_src.retire = mb.done;
   assign fetch_side.retire = mb.done;
 
-  assign ctl.wait_fetch = (state == STATE_RUN) && !frame.start && !walk_done && mb.ready && !present;
+  assign ctl.wait_fetch = (state == STATE_RUN) && !walk_done && mb.ready && !present;
 
   // Raster walk with slice rows
   always_ff @(posedge clk) begin
@@ -137,9 +137,11 @@ module sqb_enc_ctrl
     end
   end
 
-  // Count macroblocks through mode decision and note the end of coding and streaming
+  // Count macroblocks through mode decision and note the end of coding and streaming. The counts
+  // also clear in the start cycle, because the units still show the last frame's flags until its
+  // end.
   always_ff @(posedge clk) begin
-    if (!rst_n || queue.pop) begin
+    if (!rst_n || queue.pop || frame.start) begin
       taken_count <= '0;
       decided_count <= '0;
       committed_count <= '0;
@@ -164,36 +166,41 @@ module sqb_enc_ctrl
       if (coef.taken && coef.taken_last) begin
         coder_last <= 1'b1;
       end
-      // The stream writer clears its flag at the frame start, so ignore it in that cycle
-      if (out.flushed && !frame.start) begin
+      if (out.flushed) begin
         stream_flushed <= 1'b1;
       end
     end
   end
 
-  // Stage 2 has no macroblock, every committed macroblock left the coefficient buffer. The
-  // completion check must hold in two cycles running, because the DMA's idle flag can still show
-  // the cycle in which it took the last stream beat.
-  assign done_check = coder_last && stream_flushed && stages_idle && dma_idle;
-
+  // Idle stages and DMA directions
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stages_idle <= 1'b0;
       dma_idle <= 1'b0;
-      done_ready <= 1'b0;
-      teardown_ready <= 1'b0;
     end else begin
       stages_idle <= (taken_count == decided_count) && (committed_count == coded_count) &&
           !coef.commit && !coef.taken && !mb.done && !handover;
       dma_idle <= err_rd.idle && err_wr.idle;
-      done_ready <= done_check && (state == STATE_DRAIN);
-      teardown_ready <= stages_idle && dma_idle && (state == STATE_TEARDOWN);
+    end
+  end
+
+  // Sample the DMA idle flags only after every producer has finished, a cycle after the stream
+  // buffer was seen empty, so that no beat is still on its way into the write DMA. In teardown
+  // the flags count from its second cycle, when every unit has seen frame.stop.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      finished <= 1'b0;
+      done_ready <= 1'b0;
+      stopped <= 1'b0;
+    end else begin
+      finished <= coder_last && stream_flushed && stages_idle && (state == STATE_DRAIN);
+      done_ready <= finished && err_rd.idle && err_wr.idle && (state == STATE_DRAIN);
+      stopped <= (state == STATE_TEARDOWN);
     end
   end
 
   // First error of the frame, read before write before overflow
-  // The units clear their flags in the frame's start cycle, so a flag still set then is the last frame's
-  assign error_in = !frame.start && (err_rd.error || err_wr.error || out.overflow);
+  assign error_in = err_rd.error || err_wr.error || out.overflow;
 
   always_comb begin
     error_stream = STREAM_OUT;
@@ -251,6 +258,14 @@ module sqb_enc_ctrl
           end else if (ctl.enable && queue.valid && !ctl.abort_done) begin
             cfg <= queue.cfg;
             frame.start <= 1'b1;
+            state <= STATE_START;
+          end
+        end
+        STATE_START: begin
+          if (ctl.abort) begin
+            aborting <= 1'b1;
+            state <= STATE_TEARDOWN;
+          end else begin
             state <= STATE_RUN;
           end
         end
@@ -266,7 +281,7 @@ module sqb_enc_ctrl
           if (ctl.abort || error_in) begin
             aborting <= ctl.abort;
             state <= STATE_TEARDOWN;
-          end else if (done_ready && done_check) begin
+          end else if (done_ready) begin
             ctl.frame_done <= 1'b1;
             state <= STATE_IDLE;
           end
@@ -275,7 +290,7 @@ module sqb_enc_ctrl
           if (ctl.abort) begin
             aborting <= 1'b1;
           end
-          if (teardown_ready && stages_idle && dma_idle) begin
+          if (stopped && stages_idle && dma_idle) begin
             if (aborting || ctl.abort) begin
               ctl.abort_done <= 1'b1;
               ctl.frame_error <= error_held;
@@ -311,7 +326,7 @@ module sqb_enc_ctrl
   assign frame.stop = (state == STATE_TEARDOWN);
 
   // Status
-  assign ctl.busy = (state == STATE_RUN) || (state == STATE_DRAIN) || (state == STATE_TEARDOWN);
+  assign ctl.busy = (state != STATE_IDLE) && (state != STATE_HALTED);
   assign ctl.halted = (state == STATE_HALTED);
   assign ctl.aborting = (state == STATE_TEARDOWN) && aborting;
   assign ctl.frame_start = frame.start;

@@ -18,5 +18,9 @@ bind sqb_enc_ctrl sqb_enc_ctrl_chk u_ctrl_chk (
     .coef_commit  (coef.commit),
     .coef_taken   (coef.taken),
     .rd_idle      (err_rd.idle),
-    .wr_idle      (err_wr.idle)
+    .wr_idle      (err_wr.idle),
+    .rd_error     (err_rd.error),
+    .wr_error     (err_wr.error),
+    .overflow     (out.overflow),
+    .flushed      (out.flushed)
 );

@@ -23,7 +23,11 @@ module sqb_enc_ctrl_chk
     input logic coef_commit,
     input logic coef_taken,
     input logic rd_idle,
-    input logic wr_idle
+    input logic wr_idle,
+    input logic rd_error,
+    input logic wr_error,
+    input logic overflow,
+    input logic flushed
 );
   localparam int unsigned TALLY_W = MB_ADDR_W + 1;
 
@@ -75,6 +79,18 @@ module sqb_enc_ctrl_chk
       {frame_done, frame_error, frame_start}
   ));
 
+  // Start cycle alone, with no handover, and every unit flag cleared after it
+  a_start_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_start |=> !frame_start);
+
+  a_start_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_start |-> !mb_valid && !frame_running &&
+      !frame_done && !frame_error);
+
+  a_flags_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_start |=> !rd_error && !wr_error &&
+      !overflow && !flushed);
+
   // Handover only with every fetcher holding the macroblock's data
   a_handover_present :
   assert property (@(posedge clk) disable iff (!rst_n) handover |-> &present);
@@ -94,4 +110,8 @@ module sqb_enc_ctrl_chk
 
   a_end_dma :
   assert property (@(posedge clk) disable iff (!rst_n) frame_end && in_flight |-> rd_idle && wr_idle);
+
+  // A completed frame leaves both DMA directions idle until the next start
+  a_done_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_done |=> rd_idle && wr_idle);
 endmodule

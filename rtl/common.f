@@ -18,3 +18,4 @@ rtl/common/sqb_skid.sv
 rtl/common/sqb_ram_1p.sv
 rtl/common/sqb_ram_2p.sv
 rtl/common/sqb_ram_fifo.sv
+rtl/common/sqb_frame_queue.sv

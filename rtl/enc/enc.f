@@ -3,6 +3,7 @@ rtl/common/sqb_skid.sv
 rtl/common/sqb_ram_1p.sv
 rtl/common/sqb_ram_2p.sv
 rtl/common/sqb_ram_fifo.sv
+rtl/common/sqb_frame_queue.sv
 rtl/enc/sqb_enc_pkg.sv
 rtl/enc/sqb_enc_vlc_pkg.sv
 rtl/enc/sqb_enc_queue_if.sv

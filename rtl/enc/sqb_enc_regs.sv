@@ -36,17 +36,11 @@ module sqb_enc_regs
     output logic irq
 );
   localparam int unsigned CTRL_ENABLE = 0;
-  localparam int unsigned CTRL_ABORT = 1;
-  localparam int unsigned CTRL_RESUME = 2;
   localparam int unsigned QUEUE_LEVEL_W = 2;
   localparam int unsigned QUEUE_DEPTH = 2;
-  localparam int unsigned ALIGN_BITS = $clog2(BASE_ALIGN);
-  localparam int unsigned ROWS_W = 12;
-  localparam int unsigned MB_ROWS_W = 8;
-  localparam int unsigned EXTENT_W = AXI_AW + ROWS_W;
   localparam int unsigned SETTLE_CYCLES = 7;
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
-  localparam int unsigned PLANES = 4;
+  localparam int unsigned MB_KINDS = 5;
 
   // Register selected by an access
   typedef enum logic [5:0] {
@@ -117,21 +111,6 @@ module sqb_enc_regs
     READ_SELECT,
     READ_RESPOND
   } read_state_e;
-
-  // Push checks after the full queue, in the order of their reasons
-  typedef enum int unsigned {
-    CHECK_WIDTH,
-    CHECK_HEIGHT,
-    CHECK_TYPE,
-    CHECK_QP,
-    CHECK_FRAME_NUM,
-    CHECK_ALIGN,
-    CHECK_STRIDE,
-    CHECK_OVERLAP,
-    CHECK_OUT_SIZE
-  } check_e;
-
-  localparam int unsigned CHECKS = 9;
 
   // Register map
   function automatic access_t decode(logic [AXIL_AW-1:0] addr);
@@ -217,27 +196,12 @@ module sqb_enc_regs
   // Push checks and queue
   logic [SETTLE_W-1:0] settle;
   logic staging_write;
-  logic [MB_ROWS_W-1:0] mb_rows;
-  logic [1:0][1:0][MB_ROWS_W-1:0] mb_rows_q;
-  logic [PLANES-1:0][AXI_AW-1:0] plane_base;
-  logic [1:0][AXI_AW-1:0] stride_q;
-  logic [1:0][1:0][1:0][AXI_AW/2+3:0] partial;
-  logic [1:0][AXI_AW/2+MB_ROWS_W-1:0] extent_low;
-  logic [1:0][AXI_AW/2+MB_ROWS_W-1:0] extent_high;
-  logic [PLANES-1:0][EXTENT_W:0] plane_low;
-  logic [PLANES-1:0][EXTENT_W:0] plane_end_q;
-  logic overlap;
-  logic p_frame;
-  logic [CHECKS-1:0] check_fail;
-  logic [CHECKS-1:0] check_fail_q;
   push_reason_e staged_reason;
-  push_reason_e push_reason;
   logic push_request;
-  logic push_accept;
   logic take;
   logic [QUEUE_LEVEL_W-1:0] level;
   frame_cfg_t staged_frame;
-  frame_cfg_t entry[QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0][$bits(frame_cfg_t)-1:0] entries;
 
   // Control, status and interrupts
   logic ctrl_enable;
@@ -245,9 +209,7 @@ module sqb_enc_regs
   logic ctrl_resume;
   logic [INT_BITS-1:0] int_status;
   logic [INT_BITS-1:0] int_enable;
-  logic [INT_BITS-1:0] int_set;
-  logic [INT_BITS-1:0] int_clear;
-  push_reason_e push_status_reason;
+  logic [3:0] push_status_reason;
   logic [15:0] push_status_id;
   logic err_valid;
   stream_e err_stream;
@@ -258,9 +220,9 @@ module sqb_enc_regs
 
   // Results of the running frame and of the last completed one
   logic running;
-  logic [4:0][31:0] run_count;
+  logic [MB_KINDS-1:0][31:0] run_count;
   logic [COST_W-1:0] run_cost;
-  logic [4:0][31:0] done_kind;
+  logic [MB_KINDS-1:0][31:0] done_kind;
   logic [COST_W-1:0] done_cost;
   logic [AXI_AW-1:0] done_bytes;
   logic [15:0] done_id;
@@ -272,9 +234,9 @@ module sqb_enc_regs
 
   logic unused_inputs;
 
-  // Ignore protection and strobes
+  // Ignore protection, strobes and the queue's second entry
   assign unused_inputs  = ^{s_axil_awprot, s_axil_arprot, s_axil_wstrb, aw_addr[1:0], ar_addr[1:0],
-      read_access.writable};
+      read_access.writable, entries[QUEUE_DEPTH-1:1]};
 
   // Accept address and data in either order, one write and one read at a time
   assign s_axil_awready = rst_n && !aw_held;
@@ -406,7 +368,13 @@ module sqb_enc_regs
       KEY_ERR_MB: read_value[MB_ADDR_W-1:0] = err_mb;
       KEY_DONE_STATUS: read_value = {done_count, done_id};
       KEY_DONE_BYTES: read_value = done_bytes;
-      KEY_DONE_COUNT: read_value = done_kind[read_access.index[2:0]];
+      KEY_DONE_COUNT: begin
+        for (int kind = 0; kind < MB_KINDS; kind++) begin
+          if (read_access.index == 4'(kind)) begin
+            read_value = done_kind[kind];
+          end
+        end
+      end
       KEY_DONE_COST: read_value = done_cost;
       KEY_PERF_CYCLES: read_value = perf_cycles;
       KEY_PERF_WAIT_FETCH: read_value = perf_wait_fetch;
@@ -433,7 +401,13 @@ module sqb_enc_regs
       KEY_FRAME_WIDTH: read_value[DIM_W-1:0] = frame_width;
       KEY_FRAME_HEIGHT: read_value[DIM_W-1:0] = frame_height;
       KEY_FRAME_ID: read_value[15:0] = frame_id;
-      KEY_ADDRESS: read_value = frame_address[read_access.index];
+      KEY_ADDRESS: begin
+        for (int index = 0; index < ADDRESSES; index++) begin
+          if (read_access.index == 4'(index)) begin
+            read_value = frame_address[index];
+          end
+        end
+      end
       KEY_SIDE_CTRL: read_value[0] = frame_side_enable;
       default: read_value = '0;
     endcase
@@ -503,146 +477,14 @@ module sqb_enc_regs
     end
   end
 
-  // Plane extents of REC and REF: stride times rows as two half products
-  assign p_frame = (frame_type_raw == 2'(FRAME_P));
-  assign mb_rows = MB_ROWS_W'((frame_height + DIM_W'(15)) >> 4);
+  sqb_enc_push_check u_push_check (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .staged       (staged_frame),
+      .staged_reason(staged_reason)
+  );
 
-  assign plane_base[0] = frame_address[ADDR_REC_LUMA];
-  assign plane_base[1] = frame_address[ADDR_REC_CHROMA];
-  assign plane_base[2] = frame_address[ADDR_REF_LUMA];
-  assign plane_base[3] = frame_address[ADDR_REF_CHROMA];
-
-  // Register the multiplier operands, one copy of the MB rows a product, so that the products
-  // start at flops
-  always_ff @(posedge clk) begin
-    stride_q[0] <= frame_address[ADDR_REC_STRIDE];
-    stride_q[1] <= frame_address[ADDR_REF_STRIDE];
-    mb_rows_q   <= {4{mb_rows}};
-  end
-
-  // A luma plane spans stride * 16 rows per MB row and a chroma plane half of that: the REC and REF
-  // stride halves times the MB rows, each as two products of four rows' bits, then their sum
-  always_ff @(posedge clk) begin
-    for (int frame_index = 0; frame_index < 2; frame_index++) begin
-      for (int half = 0; half < 2; half++) begin
-        for (int nibble = 0; nibble < 2; nibble++) begin
-          partial[frame_index][half][nibble] <=
-              stride_q[frame_index][AXI_AW/2*half+:AXI_AW/2] *
-              mb_rows_q[frame_index][half][4*nibble+:4];
-        end
-      end
-      extent_low[frame_index] <= (AXI_AW / 2 + MB_ROWS_W)'(partial[frame_index][0][0]) +
-          ((AXI_AW / 2 + MB_ROWS_W)'(partial[frame_index][0][1]) << 4);
-      extent_high[frame_index] <= (AXI_AW / 2 + MB_ROWS_W)'(partial[frame_index][1][0]) +
-          ((AXI_AW / 2 + MB_ROWS_W)'(partial[frame_index][1][1]) << 4);
-    end
-  end
-
-  // Add the base and the two shifted half products in two stages
-  always_ff @(posedge clk) begin
-    for (int plane = 0; plane < PLANES; plane++) begin
-      logic [2:0] shift;
-      shift = plane[0] ? 3'd3 : 3'd4;
-      plane_low[plane] <= (EXTENT_W + 1)'(plane_base[plane]) +
-          ((EXTENT_W + 1)'(extent_low[plane>>1]) << shift);
-      plane_end_q[plane] <= plane_low[plane] +
-          ((EXTENT_W + 1)'(extent_high[plane>>1]) << (AXI_AW / 2 + 32'(shift)));
-    end
-  end
-
-  // Half-open intervals meet when each starts before the other ends
-  always_comb begin
-    overlap = 1'b0;
-    for (int rec = 0; rec < 2; rec++) begin
-      for (int ref_plane = 2; ref_plane < PLANES; ref_plane++) begin
-        if (((EXTENT_W + 1)'(plane_base[rec]) < plane_end_q[ref_plane]) &&
-            ((EXTENT_W + 1)'(plane_base[ref_plane]) < plane_end_q[rec])) begin
-          overlap = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Checks on the staged registers
-  always_comb begin
-    logic [ADDRESSES-1:0] used;
-    logic unaligned;
-    logic short;
-    used = '0;
-    used[ADDR_SRC_LUMA] = 1'b1;
-    used[ADDR_SRC_CHROMA] = 1'b1;
-    used[ADDR_SRC_STRIDE] = 1'b1;
-    used[ADDR_REC_LUMA] = 1'b1;
-    used[ADDR_REC_CHROMA] = 1'b1;
-    used[ADDR_REC_STRIDE] = 1'b1;
-    used[ADDR_OUT_BASE] = 1'b1;
-    used[ADDR_REF_LUMA] = p_frame;
-    used[ADDR_REF_CHROMA] = p_frame;
-    used[ADDR_REF_STRIDE] = p_frame;
-    used[ADDR_SIDE_BASE] = frame_side_enable;
-    unaligned = 1'b0;
-    for (int index = 0; index < ADDRESSES; index++) begin
-      if (used[index] && index != int'(ADDR_OUT_SIZE) &&
-          frame_address[index][ALIGN_BITS-1:0] != '0) begin
-        unaligned = 1'b1;
-      end
-    end
-    short = (frame_address[ADDR_SRC_STRIDE] < AXI_AW'(frame_width)) ||
-        (frame_address[ADDR_REC_STRIDE] < AXI_AW'(frame_width)) ||
-        (p_frame && (frame_address[ADDR_REF_STRIDE] < AXI_AW'(frame_width)));
-
-    check_fail[CHECK_WIDTH] = (frame_width[3:0] != '0) || (frame_width < DIM_W'(MIN_WIDTH)) ||
-        (frame_width > DIM_W'(MAX_WIDTH));
-    check_fail[CHECK_HEIGHT] = frame_height[0] || (frame_height < DIM_W'(MIN_HEIGHT)) ||
-        (frame_height > DIM_W'(MAX_HEIGHT));
-    check_fail[CHECK_TYPE] = (frame_type_raw == 2'd3);
-    check_fail[CHECK_QP] = (frame_qp > QP_W'(QP_MAX)) ||
-        ($signed(frame_chroma_offset) < CHROMA_OFFSET_W'(CHROMA_OFFSET_MIN)) ||
-        ($signed(frame_chroma_offset) > CHROMA_OFFSET_W'(CHROMA_OFFSET_MAX));
-    check_fail[CHECK_FRAME_NUM] = (frame_log2_max < 5'd4) || (frame_log2_max > 5'd16) ||
-        ((32'(frame_num) >> frame_log2_max) != '0) ||
-        ((frame_type_raw == 2'(FRAME_IDR)) && (frame_num != '0));
-    check_fail[CHECK_ALIGN] = unaligned;
-    check_fail[CHECK_STRIDE] = short;
-    check_fail[CHECK_OVERLAP] = p_frame && overlap;
-    check_fail[CHECK_OUT_SIZE] = (frame_address[ADDR_OUT_SIZE] < AXI_AW'(BASE_ALIGN));
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      check_fail_q <= '0;
-    end else begin
-      check_fail_q <= check_fail;
-    end
-  end
-
-  always_comb begin
-    staged_reason = PUSH_OK;
-    if (check_fail_q[CHECK_WIDTH]) begin
-      staged_reason = PUSH_WIDTH;
-    end else if (check_fail_q[CHECK_HEIGHT]) begin
-      staged_reason = PUSH_HEIGHT;
-    end else if (check_fail_q[CHECK_TYPE]) begin
-      staged_reason = PUSH_TYPE;
-    end else if (check_fail_q[CHECK_QP]) begin
-      staged_reason = PUSH_QP;
-    end else if (check_fail_q[CHECK_FRAME_NUM]) begin
-      staged_reason = PUSH_FRAME_NUM;
-    end else if (check_fail_q[CHECK_ALIGN]) begin
-      staged_reason = PUSH_ALIGN;
-    end else if (check_fail_q[CHECK_STRIDE]) begin
-      staged_reason = PUSH_STRIDE;
-    end else if (check_fail_q[CHECK_OVERLAP]) begin
-      staged_reason = PUSH_OVERLAP;
-    end else if (check_fail_q[CHECK_OUT_SIZE]) begin
-      staged_reason = PUSH_OUT_SIZE;
-    end
-  end
-
-  // Push against the queue level before a take in the same cycle
   assign push_request = write_commit && (write_access.key == KEY_PUSH) && w_data[0];
-  assign push_reason = (level == QUEUE_LEVEL_W'(QUEUE_DEPTH)) ? PUSH_FULL : staged_reason;
-  assign push_accept = push_request && (push_reason == PUSH_OK);
   assign take = queue.valid && queue.pop;
 
   // Build the queue entry from the staged registers
@@ -675,106 +517,52 @@ module sqb_enc_regs
     staged_frame.out_size = frame_address[ADDR_OUT_SIZE];
   end
 
-  // Queue level, emptied when an abort completes
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      level <= '0;
-    end else if (ctl.abort_done) begin
-      level <= '0;
-    end else begin
-      level <= level + QUEUE_LEVEL_W'(push_accept) - QUEUE_LEVEL_W'(take);
-    end
-  end
-
-  // Shift on a take, then write the new entry behind the remaining ones
-  always_ff @(posedge clk) begin
-    if (take) begin
-      entry[0] <= entry[1];
-    end
-    if (push_accept) begin
-      if (level == '0 || (level == QUEUE_LEVEL_W'(1) && take)) begin
-        entry[0] <= staged_frame;
-      end else begin
-        entry[1] <= staged_frame;
-      end
-    end
-  end
+  // Queue, control pulses, interrupts and frame results
+  sqb_frame_queue #(
+      .ENTRY_W ($bits(frame_cfg_t)),
+      .DEPTH   (QUEUE_DEPTH),
+      .REASON_W(4),
+      .ERROR_W (6 + MB_ADDR_W)
+  ) u_queue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .push_request      (push_request),
+      .staged_reason     (staged_reason),
+      .staged_id         (frame_id),
+      .staged_entry      (staged_frame),
+      .push_status_reason(push_status_reason),
+      .push_status_id    (push_status_id),
+      .take              (take),
+      .level             (level),
+      .entries           (entries),
+      .ctrl_write        (write_commit && write_access.key == KEY_CTRL),
+      .int_enable_write  (write_commit && write_access.key == KEY_INT_ENABLE),
+      .int_status_write  (write_commit && write_access.key == KEY_INT_STATUS),
+      .write_data        (w_data),
+      .ctrl_enable       (ctrl_enable),
+      .ctrl_abort        (ctrl_abort),
+      .ctrl_resume       (ctrl_resume),
+      .int_status        (int_status),
+      .int_enable        (int_enable),
+      .irq               (irq),
+      .frame_done        (ctl.frame_done),
+      .frame_error       (ctl.frame_error),
+      .abort_done        (ctl.abort_done),
+      .error_info        ({ctl.error_stream, ctl.error_resp, ctl.error_overflow, ctl.error_mb}),
+      .error_id          (ctl.frame_id),
+      .done_frame_id     (ctl.frame_id),
+      .err_valid         (err_valid),
+      .err_info          ({err_stream, err_resp, err_overflow, err_mb}),
+      .err_id            (err_id),
+      .done_id           (done_id),
+      .done_count        (done_count)
+  );
 
   assign queue.valid = (level != '0);
-  assign queue.cfg   = entry[0];
-
-  // Push status
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      push_status_reason <= PUSH_OK;
-      push_status_id <= '0;
-    end else if (push_request) begin
-      push_status_reason <= push_reason;
-      push_status_id <= frame_id;
-    end
-  end
-
-  // Control register and request pulses
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ctrl_enable <= 1'b0;
-      ctrl_abort  <= 1'b0;
-      ctrl_resume <= 1'b0;
-      int_enable  <= '0;
-    end else begin
-      ctrl_abort  <= 1'b0;
-      ctrl_resume <= 1'b0;
-      if (write_commit && write_access.key == KEY_CTRL) begin
-        ctrl_enable <= w_data[CTRL_ENABLE];
-        ctrl_abort  <= w_data[CTRL_ABORT];
-        ctrl_resume <= w_data[CTRL_RESUME] && !w_data[CTRL_ABORT];
-      end
-      if (write_commit && write_access.key == KEY_INT_ENABLE) begin
-        int_enable <= w_data[INT_BITS-1:0];
-      end
-    end
-  end
-
-  assign ctl.enable = ctrl_enable;
-  assign ctl.abort = ctrl_abort;
-  assign ctl.resume = ctrl_resume;
-
-  // Interrupt status, a set in the same cycle wins over a clear
-  assign int_set[INT_FRAME_DONE] = ctl.frame_done;
-  assign int_set[INT_FRAME_ERROR] = ctl.frame_error;
-  assign int_set[INT_PUSH_REFUSED] = push_request && (push_reason != PUSH_OK);
-  assign int_set[INT_ABORT_DONE] = ctl.abort_done;
-  assign int_clear = (write_commit && write_access.key == KEY_INT_STATUS) ?
-      w_data[INT_BITS-1:0] : '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      int_status <= '0;
-    end else begin
-      int_status <= (int_status & ~int_clear) | int_set;
-    end
-  end
-
-  assign irq = |(int_status & int_enable);
-
-  // Capture the first error of a frame
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid <= 1'b0;
-      err_stream <= STREAM_SIDE;
-      err_resp <= RESP_OKAY;
-      err_overflow <= 1'b0;
-      err_id <= '0;
-      err_mb <= '0;
-    end else if (ctl.frame_error) begin
-      err_valid <= 1'b1;
-      err_stream <= ctl.error_stream;
-      err_resp <= ctl.error_resp;
-      err_overflow <= ctl.error_overflow;
-      err_id <= ctl.frame_id;
-      err_mb <= ctl.error_mb;
-    end
-  end
+  assign queue.cfg   = frame_cfg_t'(entries[0]);
+  assign ctl.enable  = ctrl_enable;
+  assign ctl.abort   = ctrl_abort;
+  assign ctl.resume  = ctrl_resume;
 
   // Accumulate the running frame's results and counters
   always_ff @(posedge clk) begin
@@ -801,8 +589,12 @@ module sqb_enc_regs
       if (running) begin
         perf_cycles <= perf_cycles + 32'd1;
       end
+      for (int kind = 0; kind < MB_KINDS; kind++) begin
+        if (stat.mb_valid && (stat.mb_kind == mb_kind_e'(kind))) begin
+          run_count[kind] <= run_count[kind] + 32'd1;
+        end
+      end
       if (stat.mb_valid) begin
-        run_count[stat.mb_kind] <= run_count[stat.mb_kind] + 32'd1;
         run_cost <= run_cost + stat.mb_cost;
       end
       if (ctl.wait_fetch) begin
@@ -820,17 +612,13 @@ module sqb_enc_regs
   // Publish the done record in the cycle the frame completes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      done_kind <= '0;
-      done_cost <= '0;
+      done_kind  <= '0;
+      done_cost  <= '0;
       done_bytes <= '0;
-      done_id <= '0;
-      done_count <= '0;
     end else if (ctl.frame_done) begin
-      done_kind <= run_count;
-      done_cost <= run_cost;
+      done_kind  <= run_count;
+      done_cost  <= run_cost;
       done_bytes <= stat.stream_bytes;
-      done_id <= ctl.frame_id;
-      done_count <= done_count + 16'd1;
     end else if (ctl.frame_error && ctl.error_overflow) begin
       done_bytes <= stat.stream_bytes;
     end

@@ -3,6 +3,7 @@ rtl/common/sqb_skid.sv
 rtl/common/sqb_ram_1p.sv
 rtl/common/sqb_ram_2p.sv
 rtl/common/sqb_ram_fifo.sv
+rtl/common/sqb_frame_queue.sv
 rtl/hdr/sqb_hdr_pkg.sv
 rtl/hdr/sqb_hdr_queue_if.sv
 rtl/hdr/sqb_hdr_ctl_if.sv

@@ -89,13 +89,7 @@ module sqb_hdr_regs
   // Fields
   localparam logic [AXIL_DW-1:0] ID_VALUE = 32'h5148_4452;
   localparam int unsigned INT_BITS = 4;
-  localparam int unsigned INT_FRAME_DONE = 0;
-  localparam int unsigned INT_FRAME_ERROR = 1;
-  localparam int unsigned INT_PUSH_REFUSED = 2;
-  localparam int unsigned INT_ABORT_DONE = 3;
   localparam int unsigned CTRL_ENABLE = 0;
-  localparam int unsigned CTRL_ABORT = 1;
-  localparam int unsigned CTRL_RESUME = 2;
   localparam int unsigned EXPOSURES_W = 3;
   localparam int unsigned ALIGN_BITS = $clog2(BEAT_BYTES);
   localparam int unsigned STATS_ALIGN_BITS = $clog2(STATS_ALIGN);
@@ -270,12 +264,11 @@ module sqb_hdr_regs
   logic [CHECKS-1:0] check_fail;
   logic [CHECKS-1:0] check_fail_q;
   push_reason_e staged_reason;
-  push_reason_e push_reason;
   logic push_request;
-  logic push_accept;
   logic take;
   logic [LEVEL_W-1:0] level;
   frame_t staged_frame;
+  logic [QUEUE_DEPTH-1:0][$bits(frame_t)-1:0] entries;
   frame_t entry[QUEUE_DEPTH];
 
   // Control, status and interrupts
@@ -284,11 +277,11 @@ module sqb_hdr_regs
   logic ctrl_resume;
   logic [INT_BITS-1:0] int_status;
   logic [INT_BITS-1:0] int_enable;
-  logic [INT_BITS-1:0] int_set;
-  logic [INT_BITS-1:0] int_clear;
+  logic [3:0] push_status_raw;
   push_reason_e push_status_reason;
   logic [15:0] push_status_id;
   logic err_valid;
+  logic [4:0] err_info;
   stream_e err_stream;
   logic [1:0] err_resp;
   logic [15:0] err_id;
@@ -593,10 +586,7 @@ module sqb_hdr_regs
     end
   end
 
-  // Push against the queue level before a take in the same cycle
   assign push_request = write_commit && (write_access.key == KEY_PUSH) && w_data[0];
-  assign push_reason = (level == LEVEL_W'(QUEUE_DEPTH)) ? PUSH_FULL : staged_reason;
-  assign push_accept = push_request && (push_reason == PUSH_OK);
   assign take = queue.valid && queue.ready;
 
   // Build the queue entry from the staged frame and the global settings
@@ -615,108 +605,60 @@ module sqb_hdr_regs
     staged_frame.globals = globals;
   end
 
-  // Queue level, emptied when an abort completes
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      level <= '0;
-    end else if (ctl.abort_done) begin
-      level <= '0;
-    end else begin
-      level <= level + LEVEL_W'(push_accept) - LEVEL_W'(take);
-    end
-  end
+  // Queue, control pulses, interrupts and frame results
+  sqb_frame_queue #(
+      .ENTRY_W ($bits(frame_t)),
+      .DEPTH   (QUEUE_DEPTH),
+      .REASON_W(4),
+      .ERROR_W (5)
+  ) u_queue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .push_request      (push_request),
+      .staged_reason     (staged_reason),
+      .staged_id         (frame_id),
+      .staged_entry      (staged_frame),
+      .push_status_reason(push_status_raw),
+      .push_status_id    (push_status_id),
+      .take              (take),
+      .level             (level),
+      .entries           (entries),
+      .ctrl_write        (write_commit && write_access.key == KEY_CTRL),
+      .int_enable_write  (write_commit && write_access.key == KEY_INT_ENABLE),
+      .int_status_write  (write_commit && write_access.key == KEY_INT_STATUS),
+      .write_data        (w_data),
+      .ctrl_enable       (ctrl_enable),
+      .ctrl_abort        (ctrl_abort),
+      .ctrl_resume       (ctrl_resume),
+      .int_status        (int_status),
+      .int_enable        (int_enable),
+      .irq               (irq),
+      .frame_done        (ctl.done),
+      .frame_error       (ctl.error),
+      .abort_done        (ctl.abort_done),
+      .error_info        ({ctl.error_stream, ctl.error_resp}),
+      .error_id          (ctl.error_id),
+      .done_frame_id     (ctl.done_id),
+      .err_valid         (err_valid),
+      .err_info          (err_info),
+      .err_id            (err_id),
+      .done_id           (done_id),
+      .done_count        (done_count)
+  );
 
-  // Shift on a take, then write the new entry behind the remaining ones
-  always_ff @(posedge clk) begin
-    if (take) begin
-      entry[0] <= entry[1];
-    end
-    if (push_accept) begin
-      if (level == '0 || (level == LEVEL_W'(1) && take)) begin
-        entry[0] <= staged_frame;
-      end else begin
-        entry[1] <= staged_frame;
-      end
+  assign push_status_reason = push_reason_e'(push_status_raw);
+  assign err_stream = stream_e'(err_info[4:2]);
+  assign err_resp = err_info[1:0];
+
+  always_comb begin
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      entry[slot] = frame_t'(entries[slot]);
     end
   end
 
   assign queue.valid = (level != '0);
   assign queue.frame = entry[0];
-
-  // Push status
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      push_status_reason <= PUSH_OK;
-      push_status_id <= '0;
-    end else if (push_request) begin
-      push_status_reason <= push_reason;
-      push_status_id <= frame_id;
-    end
-  end
-
-  // Control register and request pulses
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ctrl_enable <= 1'b0;
-      ctrl_abort  <= 1'b0;
-      ctrl_resume <= 1'b0;
-      int_enable  <= '0;
-    end else begin
-      ctrl_abort  <= 1'b0;
-      ctrl_resume <= 1'b0;
-      if (write_commit && write_access.key == KEY_CTRL) begin
-        ctrl_enable <= w_data[CTRL_ENABLE];
-        ctrl_abort  <= w_data[CTRL_ABORT];
-        ctrl_resume <= w_data[CTRL_RESUME] && !w_data[CTRL_ABORT];
-      end
-      if (write_commit && write_access.key == KEY_INT_ENABLE) begin
-        int_enable <= w_data[INT_BITS-1:0];
-      end
-    end
-  end
-
-  assign ctl.enable = ctrl_enable;
-  assign ctl.abort = ctrl_abort;
-  assign ctl.resume = ctrl_resume;
-
-  // Interrupt status, a set in the same cycle wins over a clear
-  assign int_set[INT_FRAME_DONE] = ctl.done;
-  assign int_set[INT_FRAME_ERROR] = ctl.error;
-  assign int_set[INT_PUSH_REFUSED] = push_request && (push_reason != PUSH_OK);
-  assign int_set[INT_ABORT_DONE] = ctl.abort_done;
-  assign int_clear = (write_commit && write_access.key == KEY_INT_STATUS) ?
-      w_data[INT_BITS-1:0] : '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      int_status <= '0;
-    end else begin
-      int_status <= (int_status & ~int_clear) | int_set;
-    end
-  end
-
-  assign irq = |(int_status & int_enable);
-
-  // Capture frame errors and completions
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid <= 1'b0;
-      err_stream <= STREAM_E0;
-      err_resp <= RESP_OKAY;
-      err_id <= '0;
-      done_id <= '0;
-      done_count <= '0;
-    end else begin
-      if (ctl.error) begin
-        err_valid <= 1'b1;
-        err_stream <= ctl.error_stream;
-        err_resp <= ctl.error_resp;
-        err_id <= ctl.error_id;
-      end
-      if (ctl.done) begin
-        done_id <= ctl.done_id;
-        done_count <= done_count + 16'd1;
-      end
-    end
-  end
+  assign ctl.enable  = ctrl_enable;
+  assign ctl.abort   = ctrl_abort;
+  assign ctl.resume  = ctrl_resume;
 endmodule

@@ -50,11 +50,12 @@ ENC_SUITE = [
 
 # Top-level tests: per-landing frames stay at 64x48 or below, larger frames run in the long tier
 TOP_FILES = ["rtl/sqb_enc_default.f", "rtl/macro_models.f"]
-TOP_CHECKERS = ["dv/checkers/sqb_ram_fifo_chk.sv", "dv/checkers/sqb_ram_fifo_bind.sv"]
+TOP_CHECKERS = ["dv/checkers/sqb_ram_fifo_chk.sv", "dv/checkers/sqb_ram_fifo_bind.sv",
+                "dv/checkers/sqb_frame_queue_chk.sv", "dv/checkers/sqb_frame_queue_bind.sv"]
 
 
 def top_checkers():
-    """Every encoder checker and bind file, and the RAM FIFO checker"""
+    """Every encoder checker and bind file, and the RAM FIFO and frame queue checkers"""
     folder = ROOT / "dv" / "tests" / "enc" / "checkers"
     return sorted(str(f.relative_to(ROOT)) for f in folder.glob("sqb_enc_*.sv")) + TOP_CHECKERS
 

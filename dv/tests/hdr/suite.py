@@ -9,6 +9,9 @@ NARROW = ["rtl/sqb_hdr_narrow.f", "rtl/macro_models.f"]
 # Bound to every sqb_ram_fifo, which the DMA buffers use
 RAM_FIFO_CHECKERS = ["dv/checkers/sqb_ram_fifo_chk.sv", "dv/checkers/sqb_ram_fifo_bind.sv"]
 
+# Bound to the frame queue of the register block
+FRAME_QUEUE_CHECKERS = ["dv/checkers/sqb_frame_queue_chk.sv", "dv/checkers/sqb_frame_queue_bind.sv"]
+
 
 def checkers(*units):
     """Checker and bind files of the named units, or of every unit"""
@@ -39,7 +42,7 @@ def top(name, filelists=HDR, **options):
         "tests": f"dv/tests/hdr/test_{name}.py",
         "top": "sqb_hdr_top",
         "filelists": filelists,
-        "sources": checkers() + RAM_FIFO_CHECKERS,
+        "sources": checkers() + RAM_FIFO_CHECKERS + FRAME_QUEUE_CHECKERS,
         "random_init": "sqb_hdr_top",
     }
     entry.update(options)
@@ -64,12 +67,12 @@ HDR_SUITE = [
     },
     # The host port builds alone, so its testbench needs none of the other units
     {
-        **unit("host", "sqb_hdr_host_tb"),
+        **unit("host", "sqb_hdr_host_tb", extra=FRAME_QUEUE_CHECKERS),
         "filelists": ["dv/tests/hdr/unit/host/host_tb.f"],
         "random_init": "sqb_hdr_regs",
     },
     {
-        **unit("host", "sqb_hdr_host_tb"),
+        **unit("host", "sqb_hdr_host_tb", extra=FRAME_QUEUE_CHECKERS),
         "name": "hdr_host_narrow",
         "filelists": ["dv/tests/hdr/unit/host/host_tb.f"],
         "defines": ["SQB_HDR_MAX_WIDTH=256"],

@@ -12,7 +12,7 @@ bind sqb_hdr_regs sqb_hdr_host_cov u_host_cov (
     .s_axil_rvalid    (s_axil_rvalid),
     .s_axil_rready    (s_axil_rready),
     .push_request     (push_request),
-    .push_reason      (push_reason),
+    .push_reason      (push_reason_e'(u_queue.push_reason)),
     .level            (level),
     .take             (take),
     .aborting         (ctl.aborting),

@@ -29,7 +29,7 @@ fi
 unit_files() {
   if [[ $block == enc ]]; then
     case $1 in
-      host) echo "rtl/enc/sqb_enc_regs.sv" ;;
+      host) echo "rtl/enc/sqb_enc_regs.sv rtl/enc/sqb_enc_push_check.sv rtl/common/sqb_frame_queue.sv" ;;
       dma) echo "rtl/enc/sqb_enc_dma_rd.sv rtl/enc/sqb_enc_dma_wr.sv rtl/enc/sqb_enc_srcbuf.sv rtl/enc/sqb_enc_side.sv" ;;
       intra) echo "rtl/enc/sqb_enc_intra.sv rtl/enc/sqb_enc_intra_i4.sv" ;;
       decide) echo "rtl/enc/sqb_enc_decide.sv rtl/enc/sqb_enc_decide_intra.sv rtl/enc/sqb_enc_decide_final.sv" \
@@ -46,7 +46,7 @@ unit_files() {
     return
   fi
   case $1 in
-    host) echo "rtl/hdr/sqb_hdr_regs.sv rtl/hdr/sqb_hdr_curves.sv" ;;
+    host) echo "rtl/hdr/sqb_hdr_regs.sv rtl/hdr/sqb_hdr_curves.sv rtl/common/sqb_frame_queue.sv" ;;
     dma) echo "rtl/hdr/sqb_hdr_stream.sv rtl/hdr/sqb_hdr_dma_walk.sv rtl/hdr/sqb_hdr_dma_rd.sv rtl/hdr/sqb_hdr_dma_wr.sv" ;;
     merge) echo "rtl/hdr/sqb_hdr_merge.sv rtl/hdr/sqb_hdr_merge_stage.sv rtl/hdr/sqb_hdr_interp.sv" ;;
     *) echo "rtl/hdr/sqb_hdr_$1.sv" ;;

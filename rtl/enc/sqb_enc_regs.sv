@@ -477,6 +477,7 @@ module sqb_enc_regs
     end
   end
 
+  // Check the staged frame
   sqb_enc_push_check u_push_check (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -484,6 +485,7 @@ module sqb_enc_regs
       .staged_reason(staged_reason)
   );
 
+  // Push the staged frame, take the head
   assign push_request = write_commit && (write_access.key == KEY_PUSH) && w_data[0];
   assign take = queue.valid && queue.pop;
 

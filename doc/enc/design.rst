@@ -81,26 +81,32 @@ Frame control
 -------------
 
 ``sqb_enc_ctrl`` takes a frame from the queue when it is idle, enabled and
-not halted, registers its settings for every unit (``frame.cfg``) and pulses
-``frame.start``, which clears the state of every unit. It then walks the MBs
-in raster order and hands each to mode decision once every fetcher reports
-its data present (``fetch_*.present``). The walk also forms each MB's slice
-flags and neighbour availability: slices are whole MB rows, so only the row
-above can lie in another slice.
+not halted, registers its settings for every unit (``frame.cfg``) and enters
+its start state. ``frame.start`` is asserted for exactly that cycle and clears
+the state of every unit on its closing edge. The units' flags still show the
+previous frame in the start cycle, so frame control reads none of them there,
+and it clears its own MB counts in that cycle. An abort in the start cycle
+goes straight to teardown. From the next cycle, in RUN, frame control walks
+the MBs in raster order and hands each to mode decision once every fetcher
+reports its data present (``fetch_*.present``). The walk also forms each MB's
+slice flags and neighbour availability: slices are whole MB rows, so only the
+row above can lie in another slice.
 
-The frame completes when the entropy coder has taken the frame's last MB, the
-stream writer has handed its last beat to the write DMA, no MB is in mode
-decision or the coefficient buffer, and both DMA directions are idle. The
-check must hold in two consecutive cycles, because a DMA's idle flag can still
-show the cycle in which it took the last stream beat. ``FRAME_DONE`` is
-therefore set a few cycles after the last write response, within the
-specification's limit of eight.
+The frame completes in two registered steps. First, frame control notes that
+the entropy coder has taken the frame's last MB, that the stream writer has
+handed its last beat to the write DMA and that no MB is in mode decision or
+the coefficient buffer. From then on no beat or row can reach either DMA
+direction, so their idle flags cannot fall back, and frame control samples
+them only after this step. The frame completes in the cycle after both are
+seen idle. ``FRAME_DONE`` is therefore set a few cycles after the last write
+response, within the specification's limit of eight.
 
 The first read or write error, or the stream writer's overflow, moves frame
 control into teardown: ``frame.stop`` is held, no further MB is handed over,
 mode decision and the entropy coder finish the MB they are on, the read DMA
 discards the data of outstanding bursts, and the write DMA completes the
-bursts it has issued. Teardown ends when all of them are idle, and then
+bursts it has issued. Teardown ends when all of them are idle, counted from
+the second teardown cycle, when every unit has seen ``frame.stop``, and then
 ``FRAME_ERROR`` is set and the block halts. An abort runs the same teardown
 and ends with ``ABORT_DONE``.
 

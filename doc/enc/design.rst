@@ -19,7 +19,7 @@ interfaces of ``rtl/enc`` and share the types of ``sqb_enc_pkg``.
      - Modules
      - Memories (default build)
    * - Host port
-     - ``sqb_enc_regs``
+     - ``sqb_enc_regs``, ``sqb_enc_push_check``, ``sqb_frame_queue``
      - flops
    * - Frame control
      - ``sqb_enc_ctrl``
@@ -54,15 +54,17 @@ Host port
 ---------
 
 ``sqb_enc_regs`` holds the AXI4-Lite slave, every register of the
-specification's map, the push checks, the two-entry frame queue, the
-interrupts, the captured error, the done record and the performance
-counters. Like the other blocks it takes one write and one read at a time,
+specification's map, the done record and the performance counters. The push
+checks are in ``sqb_enc_push_check``. The two-entry frame queue, the push
+status, the control pulses, the interrupts and the captured error are in
+``sqb_frame_queue`` of ``rtl/common``, which the HDR block's register block
+uses too. Like the other blocks it takes one write and one read at a time,
 registers the address decode before a write takes effect, and registers the
 read data from the read mux. A write to a read-only register or an unmapped
 address completes with SLVERR.
 
-The push checks are evaluated continuously on the staged frame registers and
-registered. The REC and REF plane spans for the overlap check need the
+The push checks are evaluated continuously on the staged frame (the queue
+entry that a push would write) and registered. The REC and REF plane spans for the overlap check need the
 product of a stride and the MB rows. The chroma span is half the luma span, so
 only the REC and REF strides are multiplied, each as four products of a 16-bit
 stride half and four bits of the MB rows, summed and shifted over a pipeline
@@ -72,8 +74,8 @@ so that a push is always checked against the registers written before it.
 The push status and the interrupt are therefore set before the write
 response returns.
 
-The queue is two entries of ``frame_cfg_t`` in flops. Frame control takes the
-head with ``queue.pop``. The done record is accumulated from the per-MB
+The queue is two entries of ``frame_cfg_t`` in flops, shifted towards the
+head on a take. Frame control takes the head with ``queue.pop``. The done record is accumulated from the per-MB
 results of mode decision (``stat`` interface) while a frame runs and copied to
 the ``DONE_*`` registers in the cycle frame control reports the frame done.
 

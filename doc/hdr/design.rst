@@ -13,12 +13,14 @@ types of ``sqb_hdr_pkg``.
 Host port
 ---------
 
-The host port is two modules. ``sqb_hdr_regs`` holds the AXI4-Lite slave,
-every register of the specification's map, the push checks, the two-entry
-frame queue and the interrupt logic. ``sqb_hdr_curves`` holds both curve
-banks in flops (2,288 bits a bank) and drives the ``curve`` interface with the
-bank that ``cfg.frame.bank`` names. The curve storage has no reset, and only
-the request and read pipeline flags of ``sqb_hdr_curves`` are reset.
+The host port is three modules. ``sqb_hdr_regs`` holds the AXI4-Lite slave,
+every register of the specification's map and the push checks. The two-entry
+frame queue, the push status, the control pulses, the interrupts and the
+captured error and done count are in ``sqb_frame_queue`` of ``rtl/common``,
+which the encoder's register block uses too. ``sqb_hdr_curves`` holds both
+curve banks in flops (2,288 bits a bank) and drives the ``curve`` interface
+with the bank that ``cfg.frame.bank`` names. The curve storage has no reset,
+and only the request and read pipeline flags of ``sqb_hdr_curves`` are reset.
 
 Register pipeline
 ~~~~~~~~~~~~~~~~~
@@ -57,7 +59,7 @@ belong to the staged frame. An accepted push copies the frame registers and
 the global settings into the queue entry in its commit cycle.
 
 The queue holds two ``frame_t`` entries in flops, with the oldest at
-``entry[0]``. ``queue.valid`` is high while the level is not 0, and
+``entry[0]`` (the queue core's ``entries[0]``). ``queue.valid`` is high while the level is not 0, and
 ``queue.frame`` is ``entry[0]``, which is undefined while ``queue.valid`` is
 low. A take (``queue.valid && queue.ready``) and a push in one cycle see the
 level before the take.

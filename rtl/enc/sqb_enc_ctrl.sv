@@ -242,6 +242,8 @@ module sqb_enc_ctrl
       cfg <= '0;
       aborting <= 1'b0;
       frame.start <= 1'b0;
+      frame.running <= 1'b0;
+      frame.stop <= 1'b0;
       ctl.frame_done <= 1'b0;
       ctl.frame_error <= 1'b0;
       ctl.abort_done <= 1'b0;
@@ -264,14 +266,18 @@ module sqb_enc_ctrl
         STATE_START: begin
           if (ctl.abort) begin
             aborting <= 1'b1;
+            frame.stop <= 1'b1;
             state <= STATE_TEARDOWN;
           end else begin
+            frame.running <= 1'b1;
             state <= STATE_RUN;
           end
         end
         STATE_RUN: begin
           if (ctl.abort || error_in) begin
             aborting <= ctl.abort;
+            frame.running <= 1'b0;
+            frame.stop <= 1'b1;
             state <= STATE_TEARDOWN;
           end else if (walk_done) begin
             state <= STATE_DRAIN;
@@ -280,9 +286,12 @@ module sqb_enc_ctrl
         STATE_DRAIN: begin
           if (ctl.abort || error_in) begin
             aborting <= ctl.abort;
+            frame.running <= 1'b0;
+            frame.stop <= 1'b1;
             state <= STATE_TEARDOWN;
           end else if (done_ready) begin
             ctl.frame_done <= 1'b1;
+            frame.running <= 1'b0;
             state <= STATE_IDLE;
           end
         end
@@ -291,6 +300,7 @@ module sqb_enc_ctrl
             aborting <= 1'b1;
           end
           if (stopped && stages_idle && dma_idle) begin
+            frame.stop <= 1'b0;
             if (aborting || ctl.abort) begin
               ctl.abort_done <= 1'b1;
               ctl.frame_error <= error_held;
@@ -310,7 +320,11 @@ module sqb_enc_ctrl
             state <= STATE_IDLE;
           end
         end
-        default: state <= STATE_IDLE;
+        default: begin
+          frame.running <= 1'b0;
+          frame.stop <= 1'b0;
+          state <= STATE_IDLE;
+        end
       endcase
     end
   end
@@ -320,10 +334,9 @@ module sqb_enc_ctrl
   assign queue.pop = (state == STATE_IDLE) && !ctl.abort && !ctl.abort_done && ctl.enable &&
       queue.valid;
 
-  // Settings and teardown to the units
+  // Settings to the units. frame.running and frame.stop are flops set with the state, because
+  // they fan out to every unit and a decode of the state missed the clock in the stream writer.
   assign frame.cfg = cfg;
-  assign frame.running = (state == STATE_RUN) || (state == STATE_DRAIN);
-  assign frame.stop = (state == STATE_TEARDOWN);
 
   // Status
   assign ctl.busy = (state != STATE_IDLE) && (state != STATE_HALTED);

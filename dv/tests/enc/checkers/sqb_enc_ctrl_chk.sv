@@ -95,6 +95,9 @@ module sqb_enc_ctrl_chk
   a_handover_present :
   assert property (@(posedge clk) disable iff (!rst_n) handover |-> &present);
 
+  a_stop_not_running :
+  assert property (@(posedge clk) disable iff (!rst_n) !(frame_stop && frame_running));
+
   a_offer_running :
   assert property (@(posedge clk) disable iff (!rst_n) mb_valid |-> frame_running && !frame_stop);
 

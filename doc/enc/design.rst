@@ -88,7 +88,9 @@ its start state. ``frame.start`` is asserted for exactly that cycle and clears
 the state of every unit on its closing edge. The units' flags still show the
 previous frame in the start cycle, so frame control reads none of them there,
 and it clears its own MB counts in that cycle. An abort in the start cycle
-goes straight to teardown. From the next cycle, in RUN, frame control walks
+goes straight to teardown. ``frame.running`` and ``frame.stop`` come from
+flops that are set together with the state, because they reach every unit.
+From the next cycle, in RUN, frame control walks
 the MBs in raster order and hands each to mode decision once every fetcher
 reports its data present (``fetch_*.present``). The walk also forms each MB's
 slice flags and neighbour availability: slices are whole MB rows, so only the

@@ -1,0 +1,30 @@
+// Encoder frame control cover binding
+
+bind sqb_enc_ctrl sqb_enc_ctrl_cov u_ctrl_cov (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .start         (frame.start),
+    .frame_type    (cfg.frame_type),
+    .width         (cfg.width),
+    .height        (cfg.height),
+    .slice_rows    (cfg.slice_rows),
+    .mb_rows       (mb_rows),
+    .side_enable   (cfg.side_enable),
+    .done          (ctl.frame_done),
+    .handover      (handover),
+    .last_column   (last_column),
+    .avail_d       (pos.avail_d),
+    .wait_fetch    (ctl.wait_fetch),
+    .capture       (error_in && !error_held && (state == STATE_RUN || state == STATE_DRAIN)),
+    .error_stream  (error_stream),
+    .error_resp    (error_resp),
+    .error_overflow(error_overflow),
+    .abort         (ctl.abort),
+    .resume        (ctl.resume),
+    .idle          (state == STATE_IDLE),
+    .running       (state == STATE_RUN),
+    .draining      (state == STATE_DRAIN),
+    .teardown      (state == STATE_TEARDOWN),
+    .aborting      (aborting),
+    .halted        (state == STATE_HALTED)
+);

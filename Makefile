@@ -142,8 +142,7 @@ formal:
 # Measure line and branch coverage of each selected block's RTL over its suite on Verilator, and
 # check each block's figures and plan on their own
 coverage:
-	@$(call NOT_YET,coverage)
-	$(PYTHON) dv/coverage.py --block $(filter bnn hdr,$(BLOCKS))
+	$(PYTHON) dv/coverage.py --block $(BLOCKS)
 
 clean:
 	rm -rf build

@@ -44,6 +44,14 @@ BLOCKS = {
         "cover_glob": "sqb_hdr_*_cov.sv",
         "report": DATA / "hdr",
     },
+    "enc": {
+        "builds": ["rtl/sqb_enc_default.f", "rtl/sqb_enc_narrow.f"],
+        "exclusions": ROOT / "dv" / "tests" / "enc" / "coverage_exclusions.txt",
+        "plan": ROOT / "doc" / "enc" / "test_plan.rst",
+        "cover_sources": ROOT / "dv" / "tests" / "enc" / "checkers",
+        "cover_glob": "sqb_enc_*_cov.sv",
+        "report": DATA / "enc",
+    },
 }
 
 EXCLUSIONS = BLOCKS["bnn"]["exclusions"]
@@ -69,9 +77,10 @@ def select_block(block):
 
 
 def unit_of(path):
-    """Group a file under its folder, or under its module for the HDR block, whose units share one."""
-    if BLOCK == "hdr" and path.startswith("rtl/hdr/"):
-        return Path(path).stem.removeprefix("sqb_hdr_")
+    """Group a file under its folder, or under its module for the blocks whose units share one."""
+    for block in ("hdr", "enc"):
+        if BLOCK == block and path.startswith(f"rtl/{block}/"):
+            return Path(path).stem.removeprefix(f"sqb_{block}_")
     return path.split("/")[1] if path.count("/") > 1 else "top"
 
 

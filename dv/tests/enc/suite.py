@@ -102,3 +102,6 @@ ENC_SUITE += [
     dict(MC, name="enc_mc_narrow", defines=["SQB_ENC_MAX_WIDTH=256"]),
     {**unit("intra", "sqb_enc_intra_tb"), "random_init": "sqb_enc_intra_tb"},
 ]
+
+# Abort cases that the coverage plan names
+ENC_SUITE += [top("cover")]

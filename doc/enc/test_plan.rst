@@ -55,8 +55,8 @@ Running the tests
 -----------------
 
 ``make test`` runs the per-landing entries (``enc_top_frames``,
-``enc_top_host``, ``enc_top_errors``, ``enc_top_perf`` and
-``enc_top_narrow``), whose frames are at most 128x64 and mostly 64x48 or
+``enc_top_host``, ``enc_top_errors``, ``enc_top_perf``, ``enc_top_narrow``
+and ``enc_top_cover``), whose frames are at most 128x64 and mostly 64x48 or
 smaller. ``make test-all`` adds the long tier, which sets ``ENC_LONG=1`` and
 runs the 640x360 throughput frames, the 2,048-wide frame and the read
 footprint at 640x360. Tests that fail and are listed in
@@ -222,3 +222,230 @@ The long tier (``make test-all``, entry ``enc_top_perf_long``) measured 732.5
 cycles per MB for the I frame (673,864 cycles, every MB I4x4) and 727.4 for
 the P frame (669,222 cycles, 918 P_L0_16x16 and 2 I4x4 MBs). Both frames
 matched the model, and the I frame also matched the decoder.
+
+Coverage
+--------
+
+``make coverage BLOCK=enc`` (or ``python3 dv/coverage.py --block enc``)
+runs every cocotb entry of the block's per-landing suite on Verilator with
+line, branch and user coverage, merges the data and checks three things:
+
+* Line and branch coverage of the RTL of both shipped builds is at least
+  90 %, with the exclusions of ``dv/tests/enc/coverage_exclusions.txt``.
+* Every cover point in the tables below is hit by at least one test.
+* The names match one to one. A point in a table with no cover property in
+  the data, or a cover property with no row here, fails the run.
+
+The cover points are cover properties in
+``dv/tests/enc/checkers/sqb_enc_<unit>_cov.sv``, each bound by its own
+``sqb_enc_<unit>_cov_bind.sv``, so the unit testbenches of the entropy coder
+and the stream writer count towards the plan as well as the top level. The
+run prints the figures per file and per unit, and every point with its hit
+count, and writes both to ``build/coverage/enc``. You can repeat the check
+on the data of the last run with ``--report-only``.
+
+A unit test is named with its folder under ``dv/tests/enc`` (for example
+``unit/stream/test_stream.test_emulation_prevention``).
+
+Frames
+~~~~~~
+
+A frame point is hit in the cycle in which frame control starts the frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 34 26
+
+   * - Feature
+     - Test
+     - Cover point
+   * - An IDR frame
+     - ``test_frames.test_idr_32x32``
+     - ``c_frame_idr``
+   * - An I frame that is not IDR
+     - ``test_frames.test_idr_p_i_p``
+     - ``c_frame_i``
+   * - A P frame
+     - ``test_frames.test_idr_p_i_p``
+     - ``c_frame_p``
+   * - The smallest frame, 16x16
+     - ``test_frames.test_smallest_frame``
+     - ``c_frame_smallest``
+   * - A height that is not a multiple of 16
+     - ``test_frames.test_odd_sizes``
+     - ``c_frame_partial_row``
+   * - More than one slice in a frame
+     - ``test_frames.test_slices``
+     - ``c_frame_slices``
+   * - Side records read
+     - ``test_frames.test_forced_intra``
+     - ``c_frame_side``
+   * - A frame started less than 64 cycles after the one before completes
+     - ``test_frames.test_back_to_back``
+     - ``c_frame_back_to_back``
+   * - The last MB column handed over with neighbour D available
+     - ``test_frames.test_last_column_intra_d``
+     - ``c_last_column_avail_d``
+   * - Mode decision waits for a fetcher
+     - ``test_frames.test_idr_32x32``
+     - ``c_wait_fetch``
+
+Macroblocks
+~~~~~~~~~~~
+
+The MB points of the entropy coder are hit in the cycle in which it reads
+the MB header row, and the counted kinds when mode decision reports the MB
+to the host port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 34 26
+
+   * - Feature
+     - Test
+     - Cover point
+   * - An I4x4 MB coded
+     - ``test_frames.test_intra_modes``
+     - ``c_mb_i4x4``
+   * - An I16x16 MB coded
+     - ``test_frames.test_intra_modes``
+     - ``c_mb_i16``
+   * - An I_PCM MB coded
+     - ``test_frames.test_noise_qp0``
+     - ``c_mb_pcm``
+   * - A P_L0_16x16 MB coded
+     - ``test_frames.test_idr_p_i_p``
+     - ``c_mb_inter``
+   * - A skipped MB coded
+     - ``test_frames.test_skip_runs_at_slice_and_frame_end``
+     - ``c_mb_skip``
+   * - An intra MB in a P frame
+     - ``test_frames.test_forced_intra``
+     - ``c_mb_intra_in_p``
+   * - A P_L0_16x16 MB with no coded block
+     - ``test_frames.test_vector_phases_and_reach``
+     - ``c_mb_inter_no_residual``
+   * - I16x16 vertical, horizontal, DC and plane prediction
+     - ``test_frames.test_intra_modes``
+     - ``c_i16_vertical``, ``c_i16_horizontal``, ``c_i16_dc``,
+       ``c_i16_plane``
+   * - Chroma DC, horizontal, vertical and plane prediction
+     - ``test_frames.test_intra_modes``
+     - ``c_chroma_dc``, ``c_chroma_horizontal``, ``c_chroma_vertical``,
+       ``c_chroma_plane``
+   * - A skip run that ends a slice before the last MB of the frame
+     - ``test_frames.test_skip_runs_at_slice_and_frame_end``
+     - ``c_skip_run_slice_end``
+   * - A skip run that ends the frame
+     - ``test_frames.test_skip_runs_at_slice_and_frame_end``
+     - ``c_skip_run_frame_end``
+   * - An MB QP that differs from the one before
+     - ``test_frames.test_qp_offsets_at_extremes``
+     - ``c_qp_change``
+   * - Each MB kind counted for the done record
+     - ``test_frames.test_random_sequences``
+     - ``c_count_i4x4``, ``c_count_i16``, ``c_count_pcm``,
+       ``c_count_inter``, ``c_count_skip``
+   * - An external vector dropped
+     - ``test_frames.test_vector_phases_and_reach``
+     - ``c_vector_dropped``
+
+Stream
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 34 26
+
+   * - Feature
+     - Test
+     - Cover point
+   * - An emulation prevention byte inserted
+     - ``unit/stream/test_stream.test_emulation_prevention``
+     - ``c_emulation_escape``
+   * - The stream passes ``OUT_SIZE`` while the stream buffer is full
+     - ``test_errors.test_overflow_buffer_full``
+     - ``c_overflow_buffer_full``
+   * - Teardown while the stream buffer is full
+     - ``test_errors.test_abort_buffer_full``
+     - ``c_stop_buffer_full``
+
+Register port and queue
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A push point is hit in the cycle in which the write to ``PUSH`` is decided.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 34 26
+
+   * - Feature
+     - Test
+     - Cover point
+   * - A push taken
+     - ``test_host.test_push_checks``
+     - ``c_push_accepted``
+   * - A push refused for each reason (``FULL``, ``WIDTH``, ``HEIGHT``,
+       ``TYPE``, ``QP``, ``FRAME_NUM``, ``ALIGN``, ``STRIDE``, ``OVERLAP``
+       and ``OUT_SIZE``)
+     - ``test_host.test_push_checks``, ``test_host.test_full_queue``
+     - ``c_push_full``, ``c_push_width``, ``c_push_height``,
+       ``c_push_type``, ``c_push_qp``, ``c_push_frame_num``,
+       ``c_push_align``, ``c_push_stride``, ``c_push_overlap``,
+       ``c_push_out_size``
+   * - Two frames held in the queue
+     - ``test_host.test_full_queue``
+     - ``c_queue_full``
+   * - A push taken in the cycle in which frame control takes a frame
+     - ``test_host.test_full_queue``
+     - ``c_push_with_take``
+   * - SLVERR on a write and on a read
+     - ``test_host.test_read_only_refused``,
+       ``test_host.test_unmapped_addresses``
+     - ``c_write_slverr``, ``c_read_slverr``
+   * - ``irq`` asserted
+     - ``test_host.test_interrupts``
+     - ``c_irq``
+
+Errors, abort and resume
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+An error point is hit in the cycle in which frame control captures the
+first error of a frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 34 26
+
+   * - Feature
+     - Test
+     - Cover point
+   * - A burst error on SIDE, SRC, REF, REC and OUT
+     - ``test_errors.test_<stream>_<resp>_<resume or abort>``
+     - ``c_error_side``, ``c_error_src``, ``c_error_ref``,
+       ``c_error_rec``, ``c_error_out``
+   * - SLVERR and DECERR
+     - ``test_errors.test_<stream>_<resp>_<resume or abort>``
+     - ``c_error_slverr``, ``c_error_decerr``
+   * - Stream overflow
+     - ``test_errors.test_overflow_offsets``
+     - ``c_error_overflow``
+   * - Abort while idle
+     - ``test_errors.test_abort_idle``
+     - ``c_abort_idle``
+   * - Abort while MBs are handed to mode decision
+     - ``test_errors.test_abort_mid_frame``
+     - ``c_abort_running``
+   * - Abort after the last MB is handed over and before the frame
+       completes
+     - ``test_cover.test_abort_draining``
+     - ``c_abort_draining``
+   * - Abort during the teardown after an error
+     - ``test_cover.test_abort_in_teardown``
+     - ``c_abort_error_teardown``
+   * - Abort while halted
+     - ``test_errors.test_side_decerr_abort``
+     - ``c_abort_halted``
+   * - Resume while halted
+     - ``test_errors.test_side_slverr_resume``
+     - ``c_resume_halted``

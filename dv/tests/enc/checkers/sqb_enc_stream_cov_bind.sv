@@ -6,5 +6,5 @@ bind sqb_enc_stream sqb_enc_stream_cov u_stream_cov (
     .escape     (ep_escape && ep_out_take),
     .overflow   (out.overflow),
     .stop       (frame.stop),
-    .buffer_full(fifo_count == BUFFER_LEVEL_W'(BUFFER_BEATS))
+    .buffer_full(!fifo_in_ready)
 );

@@ -103,5 +103,9 @@ ENC_SUITE += [
     {**unit("intra", "sqb_enc_intra_tb"), "random_init": "sqb_enc_intra_tb"},
 ]
 
-# Abort cases that the coverage plan names
-ENC_SUITE += [top("cover")]
+# Cases that the coverage plan names: abort and push timing at the top, overflow with a full stream buffer
+ENC_SUITE += [
+    top("cover"),
+    dict(unit("stream", "sqb_enc_stream_tb"), name="enc_stream_cover", random_init="sqb_enc_stream_tb",
+         tests="dv/tests/enc/unit/stream/test_stream_cover.py"),
+]

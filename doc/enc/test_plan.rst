@@ -363,11 +363,12 @@ Stream
    * - An emulation prevention byte inserted
      - ``unit/stream/test_stream.test_emulation_prevention``
      - ``c_emulation_escape``
-   * - The stream passes ``OUT_SIZE`` while the stream buffer is full
-     - ``test_errors.test_overflow_buffer_full``
+   * - ``OUT_SIZE`` reached while the stream buffer is full, so that the
+       last beat waits for room
+     - ``unit/stream/test_stream_cover.test_overflow_buffer_full``
      - ``c_overflow_buffer_full``
-   * - Teardown while the stream buffer is full
-     - ``test_errors.test_abort_buffer_full``
+   * - A stop while the stream buffer is full
+     - ``unit/stream/test_stream.test_full_buffer_and_stop``
      - ``c_stop_buffer_full``
 
 Register port and queue
@@ -397,7 +398,7 @@ A push point is hit in the cycle in which the write to ``PUSH`` is decided.
      - ``test_host.test_full_queue``
      - ``c_queue_full``
    * - A push taken in the cycle in which frame control takes a frame
-     - ``test_host.test_full_queue``
+     - ``test_cover.test_push_in_take_cycle``
      - ``c_push_with_take``
    * - SLVERR on a write and on a read
      - ``test_host.test_read_only_refused``,

@@ -247,6 +247,31 @@ on the data of the last run with ``--report-only``.
 A unit test is named with its folder under ``dv/tests/enc`` (for example
 ``unit/stream/test_stream.test_emulation_prevention``).
 
+``make coverage BLOCK=enc`` measured the following at commit d4616d0, with
+two jobs on a loaded 8-core machine. The run took 14 entries on 9 models,
+1,065 s of wall time and 1,138 s of CPU time with an empty compiler cache.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Figure
+     - Target
+     - Measured
+   * - Lines
+     - 90 %
+     - 3,991 of 4,084 (97.7 %)
+   * - Branches
+     - 90 %
+     - 3,210 of 3,269 (98.2 %)
+   * - Plan points
+     - every point hit
+     - 67 of 67
+   * - Exclusions
+     - each with a reason
+     - two files that no encoder build elaborates (``sqb_ram_1p``, whose
+       instances are all macros, and ``sqb_skid``), no line or branch
+
 Frames
 ~~~~~~
 

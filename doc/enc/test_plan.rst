@@ -247,9 +247,9 @@ on the data of the last run with ``--report-only``.
 A unit test is named with its folder under ``dv/tests/enc`` (for example
 ``unit/stream/test_stream.test_emulation_prevention``).
 
-``make coverage BLOCK=enc`` measured the following at commit d4616d0, with
+``make coverage BLOCK=enc`` measured the following at commit a084dde, with
 two jobs on a loaded 8-core machine. The run took 14 entries on 9 models,
-1,065 s of wall time and 1,138 s of CPU time with an empty compiler cache.
+837 s of wall time and 1,157 s of CPU time with an empty compiler cache.
 
 .. list-table::
    :header-rows: 1
@@ -260,17 +260,18 @@ two jobs on a loaded 8-core machine. The run took 14 entries on 9 models,
      - Measured
    * - Lines
      - 90 %
-     - 3,991 of 4,084 (97.7 %)
+     - 4,090 of 4,174 (98.0 %)
    * - Branches
      - 90 %
-     - 3,210 of 3,269 (98.2 %)
+     - 3,302 of 3,362 (98.2 %)
    * - Plan points
      - every point hit
      - 67 of 67
    * - Exclusions
      - each with a reason
-     - two files that no encoder build elaborates (``sqb_ram_1p``, whose
-       instances are all macros, and ``sqb_skid``), no line or branch
+     - two wrapper files whose procedural code no encoder build
+       elaborates (``sqb_ram_1p``, whose instances all map onto macros, and
+       ``sqb_skid``, which no unit instantiates), and no line or branch
 
 Frames
 ~~~~~~

@@ -103,3 +103,10 @@ ENC_SUITE += [
     dict(MC, name="enc_mc_narrow", defines=["SQB_ENC_MAX_WIDTH=256"]),
     {**unit("intra", "sqb_enc_intra_tb"), "random_init": "sqb_enc_intra_tb"},
 ]
+
+# Cases that the coverage plan names: abort and push timing at the top, overflow with a full stream buffer
+ENC_SUITE += [
+    top("cover"),
+    dict(unit("stream", "sqb_enc_stream_tb"), name="enc_stream_cover", random_init="sqb_enc_stream_tb",
+         tests="dv/tests/enc/unit/stream/test_stream_cover.py"),
+]

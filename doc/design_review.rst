@@ -52,8 +52,11 @@ Findings
      - ``model/test_model_rules.py``
        ``test_bank_fit_depends_on_the_next_kernel``,
        ``unit/seq/test_seq.py`` ``bank_fit_looks_two_ahead``,
-       ``top/test_corners.py`` ``bank_fit_reads_next_kernel`` and
-       ``bank_fit_passes_with_next_kernel_1``
+       ``top/test_corners.py`` ``bank_fit_reads_next_kernel`` (160x101 on
+       the default build and 80x50 on the quarter-depth build, whose pitches
+       are 162 with k=1 and 166 with k=3) and
+       ``bank_fit_passes_with_next_kernel_1`` (80x50 on the quarter-depth
+       build)
    * - DR-3
      - In the 128-bit build a 3x3, 256-channel group has 18 chunks, but a
        weight buffer half had 16 rows. Chunks 16 and 17 overwrote chunks 0

@@ -198,13 +198,15 @@ SUITE = [
         "sim": "verilator",
         "timeout": 7200,
     },
+    # Run both bank-fit cases at the limit of the quarter-depth build, whose map has a quarter of
+    # the pixels of the default build's and takes a quarter of the time
     {
         "name": "top_bankfit",
         "tests": "dv/tests/top/test_corners.py",
         "top": "sqb_top",
-        "filelists": DEFAULT,
+        "filelists": ["rtl/sqb_spadq.f", "rtl/macro_models.f"],
         "sources": CHECKERS,
-        "env": ["SQB_LONG=1", "COCOTB_TEST_FILTER=bank_fit_passes_with_next_kernel_1"],
+        "env": ["SQB_BUILD=spadq", "SQB_LONG=1", "COCOTB_TEST_FILTER=bank_fit_"],
     },
 ] + [
     {

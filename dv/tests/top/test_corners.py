@@ -10,7 +10,7 @@ import numpy as np  # noqa: E402
 from cocotb.triggers import RisingEdge  # noqa: E402
 
 import sqbmodel  # noqa: E402
-from sqbmodel import gen  # noqa: E402
+from sqbmodel import gen, layout  # noqa: E402
 from sqbmodel.packer import CONV_BIN, CONV_PLANE8, SCORE, Descriptor, Layer  # noqa: E402
 
 from sqbtb import (  # noqa: E402
@@ -28,6 +28,8 @@ async def setup(dut, seed, watchdog=150_000, **options):
     return tb, Runner(tb, model_build(), cand_thresh=options.get("cand_thresh", 0))
 
 
+# Maps at the bank limit, by scratchpad depth
+BANK_FIT_MAPS = {4096: (160, 101), 1024: (80, 50)}
 
 
 @cocotb.test()
@@ -431,28 +433,41 @@ async def layer_rejects(dut, reason):
     assert job.event.type == EventType.REJECTED and job.result.reject[0] == 1
 
 
+def bank_fit_map(build):
+    """A 64-channel map that fits the bank with a next kernel of 1 and misses it with 3."""
+    width, height = BANK_FIT_MAPS[build.spad_depth]
+    fits = height * layout.pitch(width, 2, 1)
+    misses = height * layout.pitch(width, 2, 3)
+    assert fits <= build.bank_words < misses, f"{width}x{height} is not at the bank limit"
+    return width, height
+
+
 @cocotb.test()
 async def bank_fit_reads_next_kernel(dut):
-    """A 160x101 map of 64 channels misses the bank when the next kernel is 3."""
+    """A map of 64 channels at the bank limit misses the bank when the next kernel is 3."""
     tb, runner = await setup(dut, seed=42)
     rng = np.random.default_rng(42)
+    width, height = bank_fit_map(runner.build)
+    tb.log.info("%dx%d map, next kernel 3", width, height)
     network = gen.chain(rng, runner.build, [Layer(CONV_PLANE8, k=3, s=1, cout=64),
                                             Layer(CONV_BIN, k=3, cout=32)])
     await runner.program(network)
-    (job,) = await run_jobs(tb, runner, [(runner.descriptor(160, 101),
-                                          gen.random_frame(rng, 101, 160))])
+    (job,) = await run_jobs(tb, runner, [(runner.descriptor(width, height),
+                                          gen.random_frame(rng, height, width))])
     assert job.result.reject == (0, Reject.BANK_FIT)
 
 
 @cocotb.test(skip=not env_flag("SQB_LONG"))
 async def bank_fit_passes_with_next_kernel_1(dut):
-    """The same 160x101 map fits when the next kernel is 1, and both layers are checked."""
+    """The same map fits when the next kernel is 1, and both layers are checked."""
     tb, runner = await setup(dut, seed=43, watchdog=20_000_000)
     rng = np.random.default_rng(43)
+    width, height = bank_fit_map(runner.build)
+    tb.log.info("%dx%d map, next kernel 1", width, height)
     network = gen.chain(rng, runner.build, [Layer(CONV_PLANE8, k=3, s=1, cout=64),
                                             Layer(CONV_BIN, k=1, cout=32)])
     await runner.program(network)
-    await run_jobs(tb, runner, [(runner.descriptor(160, 101), gen.random_frame(rng, 101, 160))],
+    await run_jobs(tb, runner, [(runner.descriptor(width, height), gen.random_frame(rng, height, width))],
                    timeout=15_000_000)
 
 

@@ -30,6 +30,8 @@ module sqb_gather_taps
   logic [ENTRY_W-1:0] end_entry;
   logic [OFF_W-1:0] entry_base;
   logic [OFF_W-1:0] next_row_base;
+  logic [OFF_W-ENTRY_W-1:0] base_high;
+  logic [OFF_W-ENTRY_W-1:0] base_high_next;
   logic last_tap;
 
   assign last_tap = (dy == k - 3'd1) && (dx == k - 3'd1);
@@ -73,13 +75,23 @@ module sqb_gather_taps
     end
   end
 
+  // Increment the upper bits of the base once for all entries
+  // Each entry adds its number to the lower bits and picks the upper bits by the carry. Left as
+  // one add per entry, synthesis shares a carry chain across the entries and misses the clock.
+  assign base_high = entry_base[OFF_W-1:ENTRY_W];
+  assign base_high_next = base_high + 1'b1;
+
   // Write the words of the current tap
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+    logic [ENTRY_W:0] low_sum;
+
+    assign low_sum = {1'b0, entry_base[ENTRY_W-1:0]} + (ENTRY_W + 1)'(e);
+
     always_ff @(posedge clk) begin
       if (state == TAPS_BUILD && ENTRY_W'(e) >= first_entry && ENTRY_W'(e) < end_entry) begin
         tap_dy[e]  <= dy;
         tap_dx[e]  <= dx;
-        tap_off[e] <= entry_base + OFF_W'(e);
+        tap_off[e] <= {low_sum[ENTRY_W] ? base_high_next : base_high, low_sum[ENTRY_W-1:0]};
       end
     end
   end

@@ -252,13 +252,11 @@ module sqb_plane_fetch
     if (!rst_n || flush) begin
       state <= WALK_IDLE;
       pass <= '0;
-      oy <= '0;
       tile <= '0;
       iy0 <= '0;
       x0 <= '0;
       pass_base <= '0;
       pass_end <= '0;
-      need_raw <= '0;
       need_now <= '0;
       dy <= '0;
       write_buffer <= '0;
@@ -266,13 +264,11 @@ module sqb_plane_fetch
     end else if (start) begin
       state <= (cfg.mode == MODE_PLANE) ? WALK_WAIT : WALK_IDLE;
       pass <= '0;
-      oy <= '0;
       tile <= '0;
       iy0 <= -COORD_W'(cfg.pad);
       x0 <= -COORD_W'(cfg.pad);
       pass_base <= '0;
       pass_end <= SEQ_W'(cfg.in_h);
-      need_raw <= first_raw;
       need_now <= start_need;
       dy <= '0;
       write_buffer <= '0;
@@ -289,13 +285,11 @@ module sqb_plane_fetch
         if (last_dy) begin
           dy <= '0;
           pass <= next_pass;
-          oy <= next_oy;
           tile <= next_tile;
           iy0 <= next_iy0;
           x0 <= next_x0;
           pass_base <= next_pass_base;
           pass_end <= next_pass_end;
-          need_raw <= next_need_raw;
           need_now <= need_next;
           walk_done <= next_done;
           state <= next_done ? WALK_IDLE : WALK_WAIT;
@@ -304,6 +298,19 @@ module sqb_plane_fetch
         state <= WALK_IDLE;
         dy <= '0;
       end
+    end
+  end
+
+  // Step the output row and its first input row with the walker
+  // Keep both off the reset and flush, which reach them late from the soft reset. Every use
+  // follows the start that loads them.
+  always_ff @(posedge clk) begin
+    if (start) begin
+      oy <= '0;
+      need_raw <= first_raw;
+    end else if (state == WALK_ROWS && last_dy) begin
+      oy <= next_oy;
+      need_raw <= next_need_raw;
     end
   end
 

@@ -144,12 +144,10 @@ module sqb_host_regs
   logic evq_quiet_q;
   logic evq_stopped_q;
   logic [7:0] ring_cons_q;
-  logic [8:0] ring_used_q;
-  logic [8:0] prod_ahead;
-  logic [8:0] prod_wrapped;
-  logic [8:0] new_ahead;
-  logic [8:0] new_wrapped;
-  logic [8:0] new_used;
+  logic [7:0] ring_prod_q;
+  logic ring_ahead_q;
+  logic new_past_cons;
+  logic new_past_prod;
   logic job_prod_ok;
   logic [8:0] new_job_size;
   logic [12:0] new_evq_size;
@@ -188,8 +186,15 @@ module sqb_host_regs
   // Decode from flops in the cycle after the choice, to keep the register enables short
   assign pick_write = (state == ENG_DECODE) && access_write;
   assign pick_read = (state == ENG_DECODE) && !access_write;
-  assign addr = access_write ? aw_addr : ar_addr;
   assign word_addr = {addr, 2'b00};
+
+  // Hold the address of the chosen access
+  // It is only read from the decode cycle on, so it needs no reset.
+  always_ff @(posedge clk) begin
+    if (choose_write || choose_read) begin
+      addr <= choose_write ? aw_addr : ar_addr;
+    end
+  end
 
   // Decode windows
   assign is_opc = (addr[15:10] == WIN_OPC_BASE[15:10]);
@@ -262,20 +267,18 @@ module sqb_host_regs
       evq_quiet_q <= 1'b0;
       evq_stopped_q <= 1'b0;
       ring_cons_q <= '0;
-      ring_used_q <= '0;
+      ring_prod_q <= '0;
+      ring_ahead_q <= 1'b0;
     end else begin
       busy_q <= busy || job_start;
       ring_quiet_q <= !enable && !busy && (job_fetch == job_prod) && (job_cons == job_prod);
       evq_quiet_q <= !enable && !busy && evq_drained;
       evq_stopped_q <= evq_stopped;
       ring_cons_q <= job_cons;
-      ring_used_q <= prod_ahead[8] ? prod_wrapped : prod_ahead;
+      ring_prod_q <= job_prod;
+      ring_ahead_q <= (job_prod >= job_cons);
     end
   end
-
-  // Count the ring's posted jobs from the consumer index
-  assign prod_ahead = {1'b0, job_prod} - {1'b0, job_cons};
-  assign prod_wrapped = prod_ahead + job_size;
 
   // Refuse writes that would leave the ring, the queue or a running job inconsistent
   assign new_job_size = w_data[8:0];
@@ -285,13 +288,15 @@ module sqb_host_regs
   assign evq_size_ok = (new_evq_size >= 13'(SIZE_MIN)) && (new_evq_size <= 13'(EVQ_MAX)) &&
       (evq_stopped_q || (new_evq_size > {1'b0, evq_prod}));
 
-  // A producer write may move the index on by at most the free slots. Measured from the consumer
-  // index, the new index must then lie at or past the old one. The consumer index of the cycle
-  // before is used, which can only hold back a write, never let one overfill the ring.
-  assign new_ahead = {1'b0, w_data[7:0]} - {1'b0, ring_cons_q};
-  assign new_wrapped = new_ahead + job_size;
-  assign new_used = new_ahead[8] ? new_wrapped : new_ahead;
-  assign job_prod_ok = ({1'b0, w_data[7:0]} < job_size) && (new_used >= ring_used_q);
+  // A producer write may move the index on by at most the free slots. Going round the ring from
+  // the consumer index, the new index must then lie at or past the old one. The indices of the
+  // cycle before are used, which can only hold back a write, never let one overfill the ring.
+  // Both indices are compared against the new one at once, with no subtract, because the refusal
+  // gates every register write and an offset add here missed the clock.
+  assign new_past_cons = (w_data[7:0] >= ring_cons_q);
+  assign new_past_prod = (w_data[7:0] >= ring_prod_q);
+  assign job_prod_ok = ({1'b0, w_data[7:0]} < job_size) &&
+      ((new_past_cons == ring_ahead_q) ? new_past_prod : ring_ahead_q);
 
   // Refuse ENABLE until both queues have a size, because a zero size would put the ring and the
   // event slots outside their queues

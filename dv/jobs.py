@@ -1,6 +1,8 @@
 """Job count and measured child processes for the regression scripts"""
 
 import ctypes
+import hashlib
+import json
 import os
 import signal
 import subprocess
@@ -9,6 +11,7 @@ import time
 from pathlib import Path
 
 TICKS = os.sysconf("SC_CLK_TCK")
+SKIPPED_SUFFIXES = (".pyc", ".vcd", ".fst")
 SET_CHILD_SUBREAPER = 36
 
 
@@ -75,6 +78,42 @@ def run_measured(command, cwd, log, timeout=None, env=None, poll=None):
         time.sleep(0.2)
     process.returncode = code if isinstance(code, int) else -1
     return code, time.time() - start, usage.ru_utime + usage.ru_stime + orphans
+
+
+def source_digest(root, folders=("rtl", "dv", "sw", "tools")):
+    """Digest of every file under the folders that a test run reads, less what runs leave there."""
+    digest = hashlib.sha256()
+    for folder in folders:
+        for path in sorted((Path(root) / folder).rglob("*")):
+            if not path.is_file() or path.suffix in SKIPPED_SUFFIXES or path.name == "results.xml":
+                continue
+            if "__pycache__" in path.parts or "sim_build" in path.parts:
+                continue
+            digest.update(path.relative_to(root).as_posix().encode() + b"\0")
+            digest.update(path.read_bytes() + b"\0")
+    return digest.hexdigest()
+
+
+def pass_record(root, name):
+    return Path(root) / "build" / "regress" / f"{name}.pass.json"
+
+
+def write_pass(root, entry, digest, seconds):
+    """Record that a suite entry passed on the default simulator with these sources."""
+    record = {"entry": json.dumps(entry, sort_keys=True), "sources": digest, "seconds": round(seconds, 1)}
+    pass_record(root, entry["name"]).write_text(json.dumps(record) + "\n")
+
+
+def read_pass(root, entry, digest):
+    """Seconds of a recorded pass of the same entry on the same sources, or None."""
+    path = pass_record(root, entry["name"])
+    try:
+        record = json.loads(path.read_text())
+    except (OSError, ValueError):
+        return None
+    if record.get("entry") != json.dumps(entry, sort_keys=True) or record.get("sources") != digest:
+        return None
+    return record.get("seconds")
 
 
 def main():

@@ -14,7 +14,7 @@ ROOT = Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
 sys.path.insert(0, str(ROOT / "dv"))
 
-from jobs import job_count, run_measured  # noqa: E402
+from jobs import job_count, pass_record, run_measured, source_digest, write_pass  # noqa: E402
 from suite import SUITE  # noqa: E402
 
 BLOCKS = sorted({entry["block"] for entry in SUITE})
@@ -80,6 +80,7 @@ def run_entry(entry, sim, coverage=False):
         command = cocotb_command(entry, sim, coverage)
     if results.exists():
         results.unlink()
+    pass_record(ROOT, entry["name"]).unlink(missing_ok=True)
     with open(log_path, "w") as log:
         code, _, cpu = run_measured(command, ROOT, log, timeout=entry.get("timeout", 1800))
     cases = []
@@ -130,16 +131,23 @@ def main():
         entries = [e for e in entries if e.get("kind") != "pytest"]
     print(f"regress: {len(entries)} entries on the {args.sim} simulator, {args.jobs} at a time", flush=True)
 
+    # Record the entries that pass on the default simulator, so that the mutant step need not run
+    # their unmutated tests again on the same sources
+    digest = None if args.coverage else source_digest(ROOT)
+    clean = []
+
     passed = failed = known = 0
     start = time.time()
     cpu_total = 0.0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_entry, entry, entry.get("sim", args.sim), args.coverage)
                    for entry in entries]
-        for future in futures:
+        for entry, future in zip(entries, futures):
             name, cases, seconds, cpu, log_path = future.result()
             cpu_total += cpu
             print(f"regress: {name} ({seconds:.0f} s, CPU {cpu:.0f} s)", flush=True)
+            if entry.get("sim", args.sim) == "default" and not any(bad for _, bad in cases):
+                clean.append((entry, seconds))
             for case, bad in cases:
                 if bad and case in listed:
                     known += 1
@@ -152,6 +160,13 @@ def main():
                     note = " (listed as a known failure, now passes)" if case in listed else ""
                     print(f"  pass {case}{note}")
     print(f"regress: wall {time.time() - start:.0f} s, CPU {cpu_total:.0f} s over the entries")
+    if digest and clean:
+        if source_digest(ROOT) == digest:
+            for entry, seconds in clean:
+                write_pass(ROOT, entry, digest, seconds)
+            print(f"regress: {len(clean)} passing entries recorded for the mutant step")
+        else:
+            print("regress: the sources changed during the run, so no passing entry is recorded")
     if known:
         print(f"regress: {known} known failures, listed in doc/known_issues.rst")
     if passed + failed == 0:

@@ -16,7 +16,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
 
-from jobs import job_count, run_measured  # noqa: E402
+from jobs import job_count, read_pass, run_measured, source_digest  # noqa: E402
 
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
@@ -163,8 +163,21 @@ def run_test(copy, row, timeout):
     return "no-build", f"see {sim_log.relative_to(ROOT)}", cpu
 
 
-def run_baseline(suite, row, timeout):
-    """Run one unit test without a mutant and time it."""
+def recorded_pass(suite, digest):
+    """Seconds of the regression's pass of the suite entry on these sources, or None."""
+    entries = runpy.run_path(str(ROOT / "dv" / "tests" / "suite.py"))["SUITE"]
+    entry = next((item for item in entries if item["name"] == suite), None)
+    if entry is None or entry.get("sim", "default") != "default":
+        return None
+    return read_pass(ROOT, entry, digest)
+
+
+def run_baseline(suite, row, timeout, digest):
+    """Run one unit test without a mutant and time it, unless the regression passed it on these sources."""
+    seconds = recorded_pass(suite, digest)
+    if seconds is not None:
+        report(f"baseline: {suite} passes in the regression on the same sources [{seconds:.0f} s there]")
+        return suite, "survived", seconds, 0.0
     start = time.time()
     copy = make_copy(f"base_{suite}")
     result, detail, cpu = run_test(copy, row, timeout)
@@ -253,10 +266,11 @@ def main():
     results = {}
     start = time.time()
     cpu_total = 0.0
+    digest = source_digest(ROOT)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # Start the proofs at once, since they need no baseline
         pending = {pool.submit(run_row, row, None, args.timeout, row["table"]) for row in proved}
-        pending |= {pool.submit(run_baseline, suite, rows_of[0], args.timeout)
+        pending |= {pool.submit(run_baseline, suite, rows_of[0], args.timeout, digest)
                     for suite, rows_of in by_suite.items()}
         while pending:
             done, pending = wait(pending, return_when=FIRST_COMPLETED)

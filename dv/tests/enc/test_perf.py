@@ -6,11 +6,13 @@ import cocotb
 import numpy as np
 
 from encmodel import FLAG_CANDIDATE, IDR, P_FRAME
-from enctb import make_job, new_jobs, open_bench, place, predict, run_jobs, verify
-from enctb.frames import load_reference
+from enctb import describe, make_job, new_jobs, open_bench, place, predict, run_jobs, verify
+from enctb.frames import first_difference, load_reference, mb_columns, mb_rows, parameter_sets, read_stream
 from enctb.scenes import moved, regs, side_for, texture
+from h264_decode import DecodeError, decode
 
 LONG = os.environ.get("ENC_LONG", "0") not in ("", "0")
+FULL_SIZE = LONG or os.environ.get("ENC_FULL_SIZE", "0") not in ("", "0")
 CYCLES_PER_MB = 1000
 FRAME_GAP = 64
 
@@ -101,40 +103,71 @@ async def test_frame_gap(dut):
     assert max(gaps) <= FRAME_GAP, f"frame gap {max(gaps)} cycles over {FRAME_GAP}"
 
 
-def scene(shift):
-    return texture(640, 360, 320, shift=shift, noise=4.0)
+def scene(width, height, shift):
+    return texture(width, height, 320, shift=shift, noise=4.0)
 
 
-async def throughput(dut, frame_type):
-    bench, rng, allocator = await open_bench(dut, 320, watchdog=20_000_000, r_stall=0.3, b_stall=0.0,
-                                             request_stall=0.0)
-    first = scene((0.0, 0.0))
+def decode_after(bench, intra, job):
+    """Decode the model's IDR stream and the block's P stream, and compare with the model"""
+    units = [parameter_sets(job.regs) + intra.stream, read_stream(bench, job, job.done["DONE_BYTES"])]
+    try:
+        decoded = decode(units)
+    except DecodeError as error:
+        return [f"decoder: {error}"]
+    if len(decoded) != 2:
+        return [f"decoder returned {len(decoded)} of 2 frames"]
+    (ref_luma, _), (luma, chroma) = decoded
+    if not np.array_equal(ref_luma, intra.rec_y):
+        return ["decoded IDR luma differs from the model"]
+    if not np.array_equal(luma, job.expected.rec_y):
+        return [f"{describe(job)}: decoded luma differs at {first_difference(luma, job.expected.rec_y)}"]
+    if not np.array_equal(chroma, job.expected.rec_uv):
+        return [f"{describe(job)}: decoded chroma differs at {first_difference(chroma, job.expected.rec_uv)}"]
+    return []
+
+
+async def throughput(dut, frame_type, width=640, height=360):
+    count = mb_columns(width) * mb_rows(height)
+    bench, rng, allocator = await open_bench(dut, 320, watchdog=4 * CYCLES_PER_MB * count, r_stall=0.3,
+                                             b_stall=0.0, request_stall=0.0)
+    first = scene(width, height, (0.0, 0.0))
+    intra = None
     if frame_type == IDR:
-        job = make_job(regs(frame_type=IDR, width=640, height=360, qp=26), first, 1)
+        job = make_job(regs(frame_type=IDR, width=width, height=height, qp=26), first, 1)
     else:
-        count = 40 * 23
-        side = side_for(640, 360)
+        side = side_for(width, height)
         side["flags"] = FLAG_CANDIDATE
         side["mv_x"] = 5 + (np.arange(count) % 3) - 1
         side["mv_y"] = 2
-        intra = predict(make_job(regs(frame_type=IDR, width=640, height=360, qp=26), first, 0))
-        job = make_job(regs(frame_type=P_FRAME, frame_num=1, width=640, height=360, qp=26, side_enable=True),
-                       scene((1.25, 0.5)), 2, side=side, ref=(intra.rec_y, intra.rec_uv))
+        bench.log.info("modelling the %dx%d IDR frame that the P frame predicts from", width, height)
+        intra = predict(make_job(regs(frame_type=IDR, width=width, height=height, qp=26), first, 0))
+        job = make_job(regs(frame_type=P_FRAME, frame_num=1, width=width, height=height, qp=26, side_enable=True),
+                       scene(width, height, (1.25, 0.5)), 2, side=side, ref=(intra.rec_y, intra.rec_uv))
         load_reference(bench, job, allocator)
+    bench.log.info("modelling %s", describe(job))
     place(bench, job, allocator, ref_planes=job.ref_planes)
     cycles, counters = await measure(bench, job)
     per_mb = cycles / job.count
-    bench.log.info("%s 640x360 QP 26: %d cycles, %.1f cycles per MB (target %d), counters %s, done %s",
-                   "IDR" if frame_type == IDR else "P", cycles, per_mb, CYCLES_PER_MB, counters, job.done)
+    bench.log.info("%s: %d cycles first AR to last B, %.1f cycles per MB (target %d), counters %s, done %s",
+                   describe(job), cycles, per_mb, CYCLES_PER_MB, counters, job.done)
     verify(bench, [job], decode=frame_type == IDR)
+    if intra is not None:
+        problems = decode_after(bench, intra, job)
+        assert not problems, problems[0]
+        bench.log.info("%s matches the decoder", describe(job))
     assert per_mb <= CYCLES_PER_MB, f"{per_mb:.1f} cycles per MB over the target of {CYCLES_PER_MB}"
 
 
-@cocotb.test(skip=not LONG)
+@cocotb.test(skip=not FULL_SIZE)
 async def test_throughput_i_frame(dut):
     await throughput(dut, IDR)
 
 
-@cocotb.test(skip=not LONG)
+@cocotb.test(skip=not FULL_SIZE)
 async def test_throughput_p_frame(dut):
     await throughput(dut, P_FRAME)
+
+
+@cocotb.test(skip=not LONG)
+async def test_throughput_p_frame_1080p(dut):
+    await throughput(dut, P_FRAME, 1920, 1080)

@@ -29,7 +29,7 @@ def frame_start(bench, job):
 async def measure(bench, job):
     """Code one frame alone and return its cycles from first AR to last B and its counters"""
     bench.clear_trace()
-    await run_jobs(bench, [job])
+    await run_jobs(bench, [job], timeout=4_000_000 + 2 * CYCLES_PER_MB * job.count)
     first = bench.ar_starts[0][0]
     last = bench.b_cycles[-1]
     counters = await bench.perf()

@@ -46,6 +46,11 @@ The testbench is in ``dv/tests/enc/enctb`` and reuses the shared library in
    * - ``scenes.py``
      - Textures, colour bars and noise from the model's scene helpers, whole
        sample motion, and frames that given vectors predict exactly.
+   * - ``timing.py``
+     - Samples ``irq`` and the memory responses by cycle, drives a register
+       access from a chosen cycle, holds a chosen write response (or the R
+       channel while its next beat is an error) until a chosen cycle, and
+       can send an R and a B error response in one cycle.
 
 A P frame is expected to predict from the model's reconstruction of the
 frame before it. Where a test needs a reference that the block did not
@@ -54,12 +59,16 @@ write, it loads the reference planes itself.
 Running the tests
 -----------------
 
-``make test`` runs the per-landing entries (``enc_top_frames``,
-``enc_top_host``, ``enc_top_errors``, ``enc_top_perf`` and
-``enc_top_narrow``), whose frames are at most 128x64 and mostly 64x48 or
-smaller. ``make test-all`` adds the long tier, which sets ``ENC_LONG=1`` and
-runs the 640x360 throughput frames, the 2,048-wide frame and the read
-footprint at 640x360. Tests that fail and are listed in
+``make test`` runs the per-landing entries. On the default simulator these
+are ``enc_top_frames``, ``enc_top_host``, ``enc_top_errors``,
+``enc_top_perf`` and ``enc_top_narrow``, whose frames are at most 128x64 and
+mostly 64x48 or smaller. On Verilator, which codes large frames several
+times faster, ``enc_top_perf_frames`` runs the 640x360 throughput frames,
+``enc_top_quality`` the quality scenes and ``enc_top_meet`` the requests
+that meet. The three entries share one Verilator model. ``make test-all``
+adds the long tier, which sets ``ENC_LONG=1`` and runs the 2,048-wide frame
+and the read footprint at 640x360 on the default simulator, and the
+1920x1080 P frame on Verilator (``enc_top_perf_1080p``). Tests that fail and are listed in
 ``dv/tests/known_failures.txt`` are reported but do not fail the run, and
 each has a line in ``doc/known_issues.rst``.
 
@@ -190,10 +199,11 @@ frame must match the model, or aborts, and a new IDR frame must match.
 Performance
 -----------
 
-The throughput tests code a 640x360 scene with texture and motion at QP 26,
-with 120-cycle read latency and random stalls on 30 % of the R channel's
-cycles, and count the cycles from the frame's first read request to its last
-write response.
+The throughput tests code a scene with texture and motion at QP 26, with
+120-cycle read latency and random stalls on 30 % of the R channel's cycles,
+and count the cycles from the frame's first read request to its last write
+response. The P frame gives each MB a candidate vector near the motion, and
+its stream is decoded after the model's IDR stream.
 
 .. list-table::
    :header-rows: 1
@@ -202,12 +212,16 @@ write response.
    * - Figure
      - Target
      - Test
-   * - Cycles per MB of an I frame
+   * - Cycles per MB of a 640x360 I frame
      - 1,000
-     - ``test_perf.test_throughput_i_frame`` (long tier)
-   * - Cycles per MB of a P frame
+     - ``test_perf.test_throughput_i_frame`` (``enc_top_perf_frames``)
+   * - Cycles per MB of a 640x360 P frame
      - 1,000
-     - ``test_perf.test_throughput_p_frame`` (long tier)
+     - ``test_perf.test_throughput_p_frame`` (``enc_top_perf_frames``)
+   * - Cycles per MB of a 1920x1080 P frame
+     - 1,000
+     - ``test_perf.test_throughput_p_frame_1080p`` (long tier,
+       ``enc_top_perf_1080p``)
    * - Last write response to the next queued frame's first read request
      - 64 cycles
      - ``test_perf.test_frame_gap``
@@ -218,7 +232,90 @@ write response.
        completion bound and the frame gap); the others exact
      - ``test_perf.test_counters``
 
-The long tier (``make test-all``, entry ``enc_top_perf_long``) measured 732.5
-cycles per MB for the I frame (673,864 cycles, every MB I4x4) and 727.4 for
-the P frame (669,222 cycles, 918 P_L0_16x16 and 2 I4x4 MBs). Both frames
-matched the model, and the I frame also matched the decoder.
+``make test`` (entry ``enc_top_perf_frames``) measured 766.5 cycles per MB
+for the 640x360 I frame (705,147 cycles, every MB I4x4) and 761.4 for the P
+frame (700,500 cycles, 918 P_L0_16x16 and 2 I4x4 MBs). Both frames matched
+the model and the decoder.
+
+Quality
+-------
+
+The quality tests code the scenes of the model's quality checks through the
+block at 160x96 (60 MBs) and QP 26, and check every frame against the model
+and the decoder before they compare the figure with its target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Figure
+     - Target
+     - Test
+   * - Static scene, P_Skip MBs of the P frame
+     - at least 95 %
+     - ``test_quality.test_static_scene_skip``
+   * - Scene panned by (1.25, -0.75) samples with the candidate (5, -3):
+       inter MBs of the P frame, and its bytes against the I frame's
+     - at least 90 %, at most 30 %
+     - ``test_quality.test_pan_with_candidate``
+   * - Textured I frame, luma PSNR of the REC planes against the source
+     - at least 34 dB
+     - ``test_quality.test_textured_scene_psnr``
+
+Requests that meet
+------------------
+
+These tests run without random stalls, so that a run repeats cycle for
+cycle. Each one first calibrates the bench: it holds a frame's last write
+response and releases it in a chosen cycle, which fixes the cycle of the
+frame's completion (``FRAME_DONE`` on ``irq``), and it measures how many
+cycles after its handshake a write to ``INT_STATUS``, ``PUSH`` and ``CTRL``
+takes effect, from the ``irq`` edge that the write causes. A request is then
+placed a few cycles before, in and after the cycle of the event, and the
+outcome in each cycle is compared with the table of the specification. The
+take of a frame is placed by the taken frame's ``PERF_CYCLES``. The effect
+cycle of a ``CTRL`` write is measured with an abort while idle, so it
+assumes that ``ABORT_DONE`` is set in the cycle in which that abort takes
+effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Row of the table
+     - Test
+   * - A push in the cycle of a take
+     - ``test_meet.test_push_meets_take``
+   * - A push while ``HALTED`` is set
+     - ``test_meet.test_push_while_halted``
+   * - A push while ``ABORTING`` is set, up to the cycle the abort completes
+     - ``test_meet.test_push_meets_abort_done``
+   * - A write that clears ``ENABLE`` in the cycle of a take
+     - ``test_meet.test_enable_clear_meets_take``
+   * - ``ABORT`` in the cycle a frame completes
+     - ``test_meet.test_abort_meets_completion``
+   * - ``ABORT`` in the cycle of a burst error, or during its teardown
+     - ``test_meet.test_abort_meets_error``
+   * - ``ABORT`` and ``RESUME`` in one write, and ``ABORT`` while
+       ``ABORTING``
+     - ``test_meet.test_abort_with_resume_and_abort_while_aborting``
+   * - ``RESUME`` in the cycle ``HALTED`` is set
+     - ``test_meet.test_resume_meets_halt``
+   * - An error response on the last write response of a frame
+     - ``test_meet.test_error_on_last_write_response``
+   * - A write of 1 to an ``INT_STATUS`` bit in the cycle it is set again
+     - ``test_meet.test_clear_meets_set``
+   * - An R and a B error response in one cycle
+     - ``test_meet.test_read_and_write_errors_in_one_cycle``
+   * - A read of the done record in the cycle it is written, a live
+       ``PERF_CYCLES``, and a push right after a frame register write
+     - ``test_meet.test_reads_meet_writes``
+   * - ``ERR_MB`` when a read error, or a write error, arrives while mode
+       decision waits for the source of MB row 2 of a 48x64 frame, with MB
+       row 1 written to REC (it must be 6)
+     - ``test_meet.test_err_mb_on_read_error``,
+       ``test_meet.test_err_mb_on_write_error``
+
+Two rows have no test. A read error response in the cycle of a frame's last
+write response cannot be made, as the specification says. An error response
+in the cycle of an overflow needs the overflow's cycle, which no port shows.

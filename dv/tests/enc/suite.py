@@ -79,10 +79,19 @@ ENC_SUITE += [
     top("errors"),
     top("perf"),
     top("narrow", filelists=["rtl/sqb_enc_narrow.f", "rtl/macro_models.f"]),
-    dict(top("perf", env=["ENC_LONG=1", "COCOTB_TEST_FILTER=test_throughput_"], tier="long", timeout=7200),
-         name="enc_top_perf_long"),
     dict(top("frames", env=["ENC_LONG=1", "COCOTB_TEST_FILTER=test_long_"], tier="long", timeout=7200),
          name="enc_top_frames_long"),
+]
+
+# Full-size frames, quality scenes and cycle-placed requests run on Verilator, which takes less CPU time
+# per cycle on these frames. The entries share one Verilator model, since their sources match.
+ENC_SUITE += [
+    dict(top("perf", env=["ENC_FULL_SIZE=1", "COCOTB_TEST_FILTER=test_throughput_(i|p)_frame$"], sim="verilator",
+             timeout=3600), name="enc_top_perf_frames"),
+    dict(top("perf", env=["ENC_LONG=1", "COCOTB_TEST_FILTER=test_throughput_p_frame_1080p"], sim="verilator",
+             tier="long", timeout=7200), name="enc_top_perf_1080p"),
+    top("quality", sim="verilator"),
+    top("meet", sim="verilator"),
 ]
 
 

@@ -1,11 +1,10 @@
 # Encoder requests that meet in one cycle
 
 import cocotb
-from cocotb.triggers import ClockCycles
 from sqbtb.regs import Resp
 
 from encmodel import IDR
-from enctb import STREAMS, H, check_frame, describe, make_job, open_bench, place, push, push_accepted
+from enctb import STREAMS, H, check_frame, make_job, open_bench, place, push, push_accepted
 from enctb.frames import mb_rows
 from enctb.scenes import regs, texture
 from enctb.timing import Timing

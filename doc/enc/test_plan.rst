@@ -62,13 +62,13 @@ Running the tests
 ``make test`` runs the per-landing entries. On the default simulator these
 are ``enc_top_frames``, ``enc_top_host``, ``enc_top_errors``,
 ``enc_top_perf`` and ``enc_top_narrow``, whose frames are at most 128x64 and
-mostly 64x48 or smaller. On Verilator, which codes large frames several
-times faster, ``enc_top_perf_frames`` runs the 640x360 throughput frames,
-``enc_top_quality`` the quality scenes and ``enc_top_meet`` the requests
-that meet. The three entries share one Verilator model. ``make test-all``
-adds the long tier, which sets ``ENC_LONG=1`` and runs the 2,048-wide frame
-and the read footprint at 640x360 on the default simulator, and the
-1920x1080 P frame on Verilator (``enc_top_perf_1080p``). Tests that fail and are listed in
+mostly 64x48 or smaller. On Verilator, ``enc_top_perf_frames`` runs the
+640x360 throughput frames, ``enc_top_quality`` the quality scenes and
+``enc_top_meet`` the requests that meet. The three entries share one
+Verilator model. ``make test-all`` adds the long tier, which sets
+``ENC_LONG=1`` and runs the 2,048-wide frame and the read footprint at
+640x360 on the default simulator, and the 1920x1080 P frame on Verilator
+(``enc_top_perf_1080p``). Tests that fail and are listed in
 ``dv/tests/known_failures.txt`` are reported but do not fail the run, and
 each has a line in ``doc/known_issues.rst``.
 

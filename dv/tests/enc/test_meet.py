@@ -81,7 +81,7 @@ class Scene:
         problems = check_frame(self.bench, job, record=False)
         assert not problems, problems[0]
 
-        # A refused push and an abort while idle each set an INT_STATUS bit in the cycle they take effect
+        # Assume that a refused push and an abort while idle set their INT_STATUS bit in the cycle of their effect
         bench, timing = self.bench, self.timing
         await self.idle(H.INT_PUSH_REFUSED)
         await bench.write("FRAME_TYPE", 3)

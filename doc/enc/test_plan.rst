@@ -234,8 +234,10 @@ its stream is decoded after the model's IDR stream.
 
 ``make test`` (entry ``enc_top_perf_frames``) measured 766.5 cycles per MB
 for the 640x360 I frame (705,147 cycles, every MB I4x4) and 761.4 for the P
-frame (700,500 cycles, 918 P_L0_16x16 and 2 I4x4 MBs). Both frames matched
-the model and the decoder.
+frame (700,500 cycles, 918 P_L0_16x16 and 2 I4x4 MBs). ``make test-all``
+(entry ``enc_top_perf_1080p``) measured 759.3 for the 1920x1080 P frame
+(6,195,690 cycles, 8,152 P_L0_16x16, 4 P_Skip and 4 I4x4 MBs). Every frame
+matched the model and the decoder.
 
 Quality
 -------

@@ -379,9 +379,11 @@ module sqb_enc_cavlc_block
     run_code.length = CODE_LEN_W'(RUN_LEN[run_table][run_value]);
   end
 
-  // Step through the codes of the set
+  // Step through the codes of the set. A primed set is still full, because only its own last
+  // code clears it, so out_valid takes the primed flop alone and keeps the set select off the
+  // output FIFO's write enable.
   always_comb begin
-    out_valid = set_full[emit_set] && emit_primed;
+    out_valid = emit_primed;
     out_code = token_code;
     emit_block_done = 1'b0;
     unique case (emit_state)

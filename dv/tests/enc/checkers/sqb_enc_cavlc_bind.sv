@@ -23,5 +23,7 @@ bind sqb_enc_cavlc sqb_enc_cavlc_chk u_cavlc_chk (
     .block_kind   (issue_kind),
     .block_levels (issue_levels),
     .block_step   (issue_step),
-    .header       (header)
+    .header       (header),
+    .emit_primed  (u_block.emit_primed),
+    .emit_full    (u_block.set_full[u_block.emit_set])
 );

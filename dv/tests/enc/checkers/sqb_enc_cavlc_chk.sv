@@ -25,7 +25,9 @@ module sqb_enc_cavlc_chk
     input logic [1:0] block_kind,
     input logic [15:0][LEVEL_W-1:0] block_levels,
     input logic [4:0] block_step,
-    input coef_header_t header
+    input coef_header_t header,
+    input logic emit_primed,
+    input logic emit_full
 );
   localparam int unsigned TALLY_W = 32;
 
@@ -146,4 +148,8 @@ module sqb_enc_cavlc_chk
   a_count_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
       block_load && block_counted |-> nonzero == block_count);
+
+  // Check a primed set is full, since the block coder's output valid relies on it
+  a_primed_full :
+  assert property (@(posedge clk) disable iff (!rst_n) emit_primed |-> emit_full);
 endmodule

@@ -19,7 +19,7 @@ interfaces of ``rtl/enc`` and share the types of ``sqb_enc_pkg``.
      - Modules
      - Memories (default build)
    * - Host port
-     - ``sqb_enc_regs``
+     - ``sqb_enc_regs``, ``sqb_enc_push_check``, ``sqb_frame_queue``
      - flops
    * - Frame control
      - ``sqb_enc_ctrl``
@@ -55,15 +55,17 @@ Host port
 ---------
 
 ``sqb_enc_regs`` holds the AXI4-Lite slave, every register of the
-specification's map, the push checks, the two-entry frame queue, the
-interrupts, the captured error, the done record and the performance
-counters. Like the other blocks it takes one write and one read at a time,
+specification's map, the done record and the performance counters. The push
+checks are in ``sqb_enc_push_check``. The two-entry frame queue, the push
+status, the control pulses, the interrupts and the captured error are in
+``sqb_frame_queue`` of ``rtl/common``, which the HDR block's register block
+uses too. Like the other blocks it takes one write and one read at a time,
 registers the address decode before a write takes effect, and registers the
 read data from the read mux. A write to a read-only register or an unmapped
 address completes with SLVERR.
 
-The push checks are evaluated continuously on the staged frame registers and
-registered. The REC and REF plane spans for the overlap check need the
+The push checks are evaluated continuously on the staged frame (the queue
+entry that a push would write) and registered. The REC and REF plane spans for the overlap check need the
 product of a stride and the MB rows. The chroma span is half the luma span, so
 only the REC and REF strides are multiplied, each as four products of a 16-bit
 stride half and four bits of the MB rows, summed and shifted over a pipeline
@@ -73,8 +75,8 @@ so that a push is always checked against the registers written before it.
 The push status and the interrupt are therefore set before the write
 response returns.
 
-The queue is two entries of ``frame_cfg_t`` in flops. Frame control takes the
-head with ``queue.pop``. The done record is accumulated from the per-MB
+The queue is two entries of ``frame_cfg_t`` in flops, shifted towards the
+head on a take. Frame control takes the head with ``queue.pop``. The done record is accumulated from the per-MB
 results of mode decision (``stat`` interface) while a frame runs and copied to
 the ``DONE_*`` registers in the cycle frame control reports the frame done.
 
@@ -82,26 +84,34 @@ Frame control
 -------------
 
 ``sqb_enc_ctrl`` takes a frame from the queue when it is idle, enabled and
-not halted, registers its settings for every unit (``frame.cfg``) and pulses
-``frame.start``, which clears the state of every unit. It then walks the MBs
-in raster order and hands each to mode decision once every fetcher reports
-its data present (``fetch_*.present``). The walk also forms each MB's slice
-flags and neighbour availability: slices are whole MB rows, so only the row
-above can lie in another slice.
+not halted, registers its settings for every unit (``frame.cfg``) and enters
+its start state. ``frame.start`` is asserted for exactly that cycle and clears
+the state of every unit on its closing edge. The units' flags still show the
+previous frame in the start cycle, so frame control reads none of them there,
+and it clears its own MB counts in that cycle. An abort in the start cycle
+goes straight to teardown. ``frame.running`` and ``frame.stop`` come from
+flops that are set together with the state, because they reach every unit.
+From the next cycle, in RUN, frame control walks
+the MBs in raster order and hands each to mode decision once every fetcher
+reports its data present (``fetch_*.present``). The walk also forms each MB's
+slice flags and neighbour availability: slices are whole MB rows, so only the
+row above can lie in another slice.
 
-The frame completes when the entropy coder has taken the frame's last MB, the
-stream writer has handed its last beat to the write DMA, no MB is in mode
-decision or the coefficient buffer, and both DMA directions are idle. The
-check must hold in two consecutive cycles, because a DMA's idle flag can still
-show the cycle in which it took the last stream beat. ``FRAME_DONE`` is
-therefore set a few cycles after the last write response, within the
-specification's limit of eight.
+The frame completes in two registered steps. First, frame control notes that
+the entropy coder has taken the frame's last MB, that the stream writer has
+handed its last beat to the write DMA and that no MB is in mode decision or
+the coefficient buffer. From then on no beat or row can reach either DMA
+direction, so their idle flags cannot fall back, and frame control samples
+them only after this step. The frame completes in the cycle after both are
+seen idle. ``FRAME_DONE`` is therefore set a few cycles after the last write
+response, within the specification's limit of eight.
 
 The first read or write error, or the stream writer's overflow, moves frame
 control into teardown: ``frame.stop`` is held, no further MB is handed over,
 mode decision and the entropy coder finish the MB they are on, the read DMA
 discards the data of outstanding bursts, and the write DMA completes the
-bursts it has issued. Teardown ends when all of them are idle, and then
+bursts it has issued. Teardown ends when all of them are idle, counted from
+the second teardown cycle, when every unit has seen ``frame.stop``, and then
 ``FRAME_ERROR`` is set and the block halts. An abort runs the same teardown
 and ends with ``ABORT_DONE``.
 

@@ -27,13 +27,18 @@ module sqb_gather_taps
   logic [2:0] dy;
   logic [2:0] dx;
   logic [ENTRY_W-1:0] first_entry;
-  logic [OFF_W-1:0] tap_base;
-  logic [OFF_W-1:0] row_base;
+  logic [ENTRY_W-1:0] end_entry;
+  logic [OFF_W-1:0] entry_base;
+  logic [OFF_W-1:0] next_row_base;
+  logic [OFF_W-ENTRY_W-1:0] base_high;
+  logic [OFF_W-ENTRY_W-1:0] base_high_next;
   logic last_tap;
 
   assign last_tap = (dy == k - 3'd1) && (dx == k - 3'd1);
 
   // Walk the taps, one per cycle
+  // Keep the tap's start less its first entry in entry_base, so that writing the table adds only
+  // the entry number. A window holds at most MAX_WINDOW_WORDS words, so end_entry never wraps.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= TAPS_IDLE;
@@ -41,44 +46,52 @@ module sqb_gather_taps
       dy <= '0;
       dx <= '0;
       first_entry <= '0;
-      tap_base <= '0;
-      row_base <= '0;
+      end_entry <= '0;
+      entry_base <= '0;
+      next_row_base <= '0;
     end else if (start) begin
       state <= TAPS_BUILD;
       built <= 1'b0;
       dy <= '0;
       dx <= '0;
       first_entry <= '0;
-      tap_base <= '0;
-      row_base <= '0;
+      end_entry <= ENTRY_W'(gin);
+      entry_base <= '0;
+      next_row_base <= pitch;
     end else if (state == TAPS_BUILD) begin
-      first_entry <= first_entry + ENTRY_W'(gin);
+      first_entry <= end_entry;
+      end_entry   <= end_entry + ENTRY_W'(gin);
       if (last_tap) begin
         state <= TAPS_IDLE;
         built <= 1'b1;
       end else if (dx == k - 3'd1) begin
         dx <= '0;
         dy <= dy + 3'd1;
-        row_base <= row_base + pitch;
-        tap_base <= row_base + pitch;
+        next_row_base <= next_row_base + pitch;
+        entry_base <= next_row_base - OFF_W'(end_entry);
       end else begin
         dx <= dx + 3'd1;
-        tap_base <= tap_base + OFF_W'(gin);
       end
     end
   end
 
+  // Increment the upper bits of the base once for all entries
+  // Each entry adds its number to the lower bits and picks the upper bits by the carry. Left as
+  // one add per entry, synthesis shares a carry chain across the entries and misses the clock.
+  assign base_high = entry_base[OFF_W-1:ENTRY_W];
+  assign base_high_next = base_high + 1'b1;
+
   // Write the words of the current tap
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
-    logic [ENTRY_W-1:0] word;
+    logic [ENTRY_W:0] low_sum;
 
-    assign word = ENTRY_W'(e) - first_entry;
+    assign low_sum = {1'b0, entry_base[ENTRY_W-1:0]} + (ENTRY_W + 1)'(e);
 
     always_ff @(posedge clk) begin
-      if (state == TAPS_BUILD && word < ENTRY_W'(gin)) begin
+      if (state == TAPS_BUILD && ENTRY_W'(e) >= first_entry && ENTRY_W'(e) < end_entry) begin
         tap_dy[e]  <= dy;
         tap_dx[e]  <= dx;
-        tap_off[e] <= tap_base + OFF_W'(word);
+        tap_off[e] <= {low_sum[ENTRY_W] ? base_high_next : base_high, low_sum[ENTRY_W-1:0]};
       end
     end
   end

@@ -106,7 +106,9 @@ Equivalence
 
 ``make equiv`` proves the transform unit's layout (``enc_tq``) in 59 s. It
 refuses the reference of every other encoder layout, because the reference
-holds x values. Most of them are not in the RTL. The reference
+holds x values. Mode decision's reference also holds x at reads that can
+pass the end of an array, which are in the RTL, but most of the x values are
+not. The reference
 writer builds a register that an ``if`` and an exclusive ``else if`` load,
 with no final ``else``, as a parallel select whose default is x, behind the
 register's enable, so the x is never loaded. A four-line register with a
@@ -124,4 +126,5 @@ enc_tq       exit 0, equivalent, 59 s          not needed
 enc_dma      refused (x)                       equivalent, 112 s
 enc_intra    refused (x)                       equivalent, 334 s
 enc_coder    refused (x)                       equivalent, 153 s
+enc_decide   refused (x, x at an index)        equivalent, 124 s
 ===========  ================================  ======================================

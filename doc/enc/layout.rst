@@ -71,35 +71,38 @@ that macro. The 12 banks take 33,500 um2 of macro area.
 Results
 -------
 
-The layouts of ``enc_dma``, ``enc_intra`` and ``enc_coder`` ran on the RTL
-of commit ``8c83f1e``, ``enc_host`` and ``enc_decide`` on ``9f3726e`` and
-``enc_tq`` on ``53e332c``. The window layout ran on ``8c83f1e``, before the
-window top subtract left the issue path of the reference window.
+The layouts of ``enc_dma`` and ``enc_intra`` ran on the RTL of commit
+``8c83f1e``, ``enc_decide`` on ``9f3726e``, ``enc_tq`` and ``enc_window`` on
+``53e332c``, and ``enc_host`` and ``enc_coder`` on ``9cd9ab7``. The sources
+of each unit are the same at ``9cd9ab7``.
 
 ==========  =========  ===============  =======  ======  ===========  ======================  ======================
 Layout      Die (um)   Cell area (um2)  Cells    Macros  Nets routed  Slow setup / hold (ps)  Fast setup / hold (ps)
 ==========  =========  ===============  =======  ======  ===========  ======================  ======================
-enc_host    100 x 100  2,699            22,481   0       21,702       +254.6 / +33.2          +673.3 / +9.3
+enc_host    100 x 100  2,705            22,346   0       21,723       +302.4 / +33.0          +701.6 / +9.1
 enc_dma     150 x 150  5,638            23,113   14      22,812       +112.7 / +36.1          +509.1 / +15.2
-enc_window  280 x 280  42,361           74,350   12      75,151       -58.5 / +66.1           +451.0 / +10.9
+enc_window  280 x 280  42,526           75,819   12      77,188       -53.3 / +64.5           +453.5 / +10.6
 enc_intra   140 x 140  8,455            25,164   2       25,254       +670.1 / +32.2          +755.3 / +10.4
 enc_decide  210 x 210  16,500           141,255  0       139,890      +154.8 / +50.3          +532.7 / +17.0
 enc_tq      180 x 180  10,650           74,187   6       78,165       +524.5 / +75.4          +702.8 / +7.0
-enc_coder   130 x 130  4,700            24,321   9       22,894       +249.8 / +35.4          +604.1 / +15.8
+enc_coder   130 x 130  4,752            25,146   9       23,450       +249.7 / +43.3          +615.1 / +14.6
 ==========  =========  ===============  =======  ======  ===========  ======================  ======================
 
 Every layout routes every net with no router DRC violation. All but the
 window meet setup and hold at both corners. The window misses setup at the
-slow corner by 58.5 ps on 14 ends, from ``stride10`` through a ripple-carry
-subtract to ``top_luma`` in ``sqb_enc_refwin``, which is the subtract that
-commit ``e4b4584`` took off that path. The figures come from
-``make pnr PNR_UNIT=enc_<unit>``, and ``tools/logs/pnr_enc_<unit>.txt``
-keeps an excerpt of each run.
+slow corner by 53.3 ps on two ends, on paths from ``frame_cfg`` to
+``stride10`` in ``sqb_enc_refwin``. Its registers see 166 to 521 ps of clock
+tree at the slow corner and 101 to 296 ps at the fast corner, far more than
+the 100 ps of the port clock, so hold repair put 22 buffers on the worst of
+these input paths, and about 22,000 hold buffers in all. Its register-to-register paths
+meet with 71.8 ps to spare. A ``PORT_CLOCK_LATENCY`` in its floorplan file,
+as the scratchpad has, should remove that padding, but was not tried. The
+run before commit ``e4b4584`` missed by 58.5 ps, from ``stride10`` through
+the window top subtract to ``top_luma``, which that commit moved to a stage
+of its own.
 
-The window's registers see 196 to 449 ps of clock tree at the slow corner,
-far more than the 100 ps of the port clock, so its inputs took about 20,000
-hold buffers. A ``PORT_CLOCK_LATENCY`` in its floorplan file, as the
-scratchpad has, would cut that padding.
+The figures come from ``make pnr PNR_UNIT=enc_<unit>``, and
+``tools/logs/pnr_enc_<unit>.txt`` keeps an excerpt of each run.
 
 Equivalence
 -----------
@@ -123,8 +126,9 @@ refused. Only exit 0 counts as a pass.
 Layout       ``make equiv``                    Proof by hand, x values free
 ===========  ================================  ======================================
 enc_tq       exit 0, equivalent, 59 s          not needed
+enc_host     refused (x)                       equivalent, 14 s
 enc_dma      refused (x)                       equivalent, 112 s
 enc_intra    refused (x)                       equivalent, 334 s
-enc_coder    refused (x)                       equivalent, 153 s
+enc_coder    refused (x)                       equivalent, 19 s
 enc_decide   refused (x, x at an index)        equivalent, 124 s
 ===========  ================================  ======================================

@@ -131,4 +131,5 @@ enc_dma      refused (x)                       equivalent, 112 s
 enc_intra    refused (x)                       equivalent, 334 s
 enc_coder    refused (x)                       equivalent, 19 s
 enc_decide   refused (x, x at an index)        equivalent, 124 s
+enc_window   refused (x)                       equivalent, 55 s
 ===========  ================================  ======================================

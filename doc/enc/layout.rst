@@ -61,7 +61,7 @@ Side-information FIFO        ``sqb_enc_side``    64 x 128           2 fakeregfil
 Coefficient buffer           ``sqb_enc_cavlc``   64 x 256           4 fakeregfile_64x64
 Neighbour count store        ``sqb_enc_cavlc``   2 x 64 x 40        2 fakeregfile_64x64
 Stream buffer                ``sqb_enc_stream``  64 x 145           3 fakeregfile_64x64
-Transform hold FIFO          ``sqb_enc_tq``      24 x 338           6 fakeregfile_64x64
+Transform hold FIFO          ``sqb_enc_tq``      24 x 340           6 fakeregfile_64x64
 ===========================  ==================  =================  ================================
 
 A window bank fills less than a quarter of its 256x256 macro, because the

@@ -109,13 +109,13 @@ prove() {
   echo "eqcheck: $unit exit $status after $(($(date +%s) - start)) s"
 }
 
-# Refuse a reference that holds x values (a case without a match, an index out of range),
-# because it could only be proved with each x taken as any value
+# Name the x values of the reference (a select without a match, an index out of range). They stay
+# free: the netlist must agree whatever each one holds, so a pass shows that none reaches a compared
+# point. dont_care, which would let an x take whichever value serves, is never used.
 x_findings=$(grep -E '^(x|undriven|full_case|parallel_case) ' in/ref.found || true)
 if [[ -n "$x_findings" ]]; then
-  echo "eqcheck: the reference holds x values, fix them in the RTL:"
+  echo "eqcheck: the reference holds x values, proved with each one free:"
   echo "$x_findings" | sed 's/^/  /'
-  exit 1
 fi
 prove free "${EQCHECK_BUDGET_S:-1800}"
 exit "$status"

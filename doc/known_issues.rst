@@ -43,19 +43,9 @@ hang.
        no reset value and reads as x until you write it, so a layer must only
        use thresholds that you have written.
    * - Before layout, flops on paths from input ports miss hold by up to
-       15.7 ps in ``make synth`` (-2,893 ps in total).
+       15.7 ps in ``make synth`` (-2,812 ps in total).
      - Synthesis does not repair hold. Every unit's layout repairs it and
        meets hold at both corners (``make pnr``).
-   * - ``make synth`` misses the clock by 298.5 ps with wires estimated from
-       the area, at the scratchpad's tap table (``tap_off`` of
-       ``sqb_gather_taps``, from ``first_entry``), since the ring overfill
-       check changed the host port. The BNN block is not released on this
-       RTL.
-     - The scratchpad's sources did not change, and the RTL before the check
-       gives +87.5 ps in the same run. Synthesis of the whole block now builds
-       the tap offset, a subtract of the first entry, an add to the tap base
-       and a compare in one stage, as a ripple of full adders. The path must
-       be split in the RTL. The scratchpad's unit layout was not run again.
    * - The gate-level network test runs one small frame (24x16) on one seed,
        with zero-delay cell models.
      - A larger frame on the synthesized netlist takes hours in the
@@ -66,7 +56,7 @@ hang.
        smallest frames keep the run near three minutes. Every frame test runs
        on the RTL in ``make test``.
    * - In the HDR block, before layout, flops on paths from input ports miss
-       hold by up to 15.7 ps in ``make synth BLOCK=hdr`` (-2,581 ps in total).
+       hold by up to 15.7 ps in ``make synth BLOCK=hdr`` (-2,582 ps in total).
      - Synthesis does not repair hold. Every HDR layout repairs it and meets
        hold at both corners (``make pnr``).
    * - HDR frames narrower than 128 pixels are read below one pixel a cycle
@@ -90,51 +80,43 @@ hang.
        its 3,316 partitions in a process of its own. A miter of the two
        copies did not finish. ``dv/mutants/equiv/prove.py ID --table
        dv/tests/hdr/mutants.tsv --eqy`` still runs the flow.
-   * - The encoder's 640x360 throughput tests, its 2,048-wide frame and its
-       read footprint at 640x360 run in the long tier only
-       (``make test-all``), although the throughput targets ask for the
-       640x360 I and P frames in ``make test``. Their last figures (732.5 and
-       727.4 cycles per MB) predate the latest changes to the transform and
-       the entropy coder.
-     - Each takes the default simulator many minutes per frame, past the
-       per-landing time aim.
-   * - No encoder test codes a 1920x1080 P frame, so its throughput target
-       is not measured.
-     - The frame takes hours on the default simulator. A Verilator entry in
-       the long tier, as the BNN pyramid has, is still to be written.
-   * - The encoder quality targets (P_Skip share of a static scene, inter
-       share and bytes of a panned scene, PSNR of a textured scene) are
-       measured on the model only, not once on the RTL.
-     - The RTL equals the model on every frame that the tests code, but no
-       top-level test codes these scenes yet.
    * - The encoder block has no coverage step, no gate-level run and no
        layout yet. ``make coverage`` and ``make gate`` say so and run the
        other blocks; with ``BLOCK=enc`` they fail.
      - The block is not at release. Its coverage exclusions and plan points
        are still to be written.
-   * - The encoder block misses 450 MHz before layout (``make synth
-       BLOCK=enc``): -181.1 ps worst slack with wires estimated from the
-       area, at mode decision's candidate vector bits, with the transform
-       unit's dequantizer at -92.0 ps and the reference window at -11.0 ps.
-       Without wires every path meets (+284.1 ps).
-     - The paths were split twice in the RTL in each of the transform
-       unit, the entropy coder and mode decision; the entropy coder now
-       meets, and the figures move by up to 100 ps between runs. The vector
-       bit count and the dequantizer's multiply need a further stage, or
-       carry-save form.
    * - Before layout, flops on paths from the encoder's input ports miss
-       hold by up to 15.7 ps in ``make synth BLOCK=enc``.
-     - Synthesis does not repair hold; layout will.
-   * - Mode decision (``sqb_enc_decide``, about 860 lines of logic) and the
-       encoder's register block (``sqb_enc_regs``, about 740) are past the
-       house style's split at about 600 lines.
-     - Not yet split.
-   * - Synthesis of the encoder warns at seven reads that can pass the end
-       of an array (in the register block, the reference window and mode
-       decision's final choice).
-     - The indices stay in range in operation, but the netlist may give any
-       value there and the routed-netlist proof refuses such a reference.
-       They must be rewritten as full-range selects before layout.
+       hold by up to 15.7 ps in ``make synth BLOCK=enc`` (-517 ps in total).
+     - Synthesis does not repair hold. Every encoder layout repairs it and
+       meets hold at both corners (``make pnr``).
+   * - The encoder's window layout (``make pnr PNR_UNIT=enc_window``) misses
+       setup at the slow corner by 53.3 ps, on input paths from the frame
+       settings to the window's row stride register. The encoder block is not
+       released on this RTL.
+     - The window's registers see 166 to 521 ps of clock tree against the
+       100 ps of the port clock, so hold repair padded these input paths
+       with up to 22 buffers. Its register-to-register paths meet with
+       71.8 ps to spare. Two layouts were run. A port clock latency of its
+       own in the unit's floorplan file, as the scratchpad has, was not
+       tried.
+   * - Each encoder reference window bank (108 x 128 bits) takes a whole
+       256x256 macro, 33,500 um2 for the 12 banks.
+     - The one-port RAM wrapper maps every RAM of 65 to 256 words and more
+       than 39 bits to that macro. Two 128x64 macros a bank would take about
+       a quarter of the area, but need a wrapper change checked against the
+       HDR block's line buffers.
+   * - Lines 145 to 172 and 179 of ``sqb_enc_decide_cost.sv`` (the lambda table
+       and the positive arm of the vector code number) show no hits in
+       ``make coverage BLOCK=enc``.
+     - The tests code QP 26 and positive vector differences, and the
+       streams equal the model's, so the lines run. Why Verilator counts no
+       hit in these functions was not traced. They count as uncovered.
+   * - A unit's setup slack in ``make synth`` moves by up to about 200 ps when
+       logic elsewhere in the same block changes.
+     - Each block is synthesized flat, so a change anywhere moves the
+       placement estimate of every unit. The synthesis run itself is
+       reproducible (same netlist for the same sources), and its figures
+       hold for the commit they were measured on.
    * - The encoder's bit bound is conservative, so MBs that would fit the
        profile's 3,200 bits are coded as I_PCM: in mild noise at QP 8 and
        below, and in white noise at QP 32 and below.

@@ -1,11 +1,29 @@
-Encoder block layout
-====================
+Encoder block sign-off
+======================
 
-The encoder block is about 217,000 cells, so it is laid out unit by unit
-from the config (``syn/pnr/config.mk``) and constraints file
-(``syn/sqb_top.sdc``) that the BNN and HDR units use, at 450 MHz in ASAP7.
-Seven layouts cover the thirteen units of ``sqb_enc_top``. Each has a
-flat-port wrapper (``syn/sqb_enc_<unit>_flat.sv``) and a floorplan file
+This page gives the sign-off figures of the encoder block on its current
+RTL, with the make target that measured each one, and describes how the
+block is laid out. The targets and the results that a user of the block
+needs stand in the README.
+
+Checks
+------
+
+{{ENC CHECKS}}
+
+Synthesis
+---------
+
+{{ENC SYNTH}}
+
+Layout
+------
+
+The block is about 220,000 cells, so it is laid out unit by unit from the
+config (``syn/pnr/config.mk``) and constraints file (``syn/sqb_top.sdc``)
+that the BNN and HDR units use, at 450 MHz in ASAP7. Seven layouts cover the
+thirteen units of ``sqb_enc_top``. Each has a flat-port wrapper
+(``syn/sqb_enc_<unit>_flat.sv``) and a floorplan file
 (``syn/pnr/units/enc_<unit>.mk``), and you run it with
 ``make pnr PNR_UNIT=enc_<unit>`` and prove it with
 ``make equiv PNR_UNIT=enc_<unit>``. An encoder unit takes the encoder file
@@ -14,7 +32,7 @@ the wrapper instantiates. Ports are timed against the virtual clock at
 100 ps of latency.
 
 Layouts
--------
+~~~~~~~
 
 The wrappers are written by ``syn/enc_flat.py`` from ``sqb_enc_top``. A
 layout that holds several units wires them as the top does, and every
@@ -43,7 +61,7 @@ enc_coder       ``sqb_enc_cavlc``, ``sqb_enc_stream``             The entropy co
 ==============  ================================================  ==============================
 
 Memories
---------
+~~~~~~~~
 
 Every RAM of the block sits behind the RAM wrappers of ``rtl/common``, which
 map it to the platform's macros by its shape. No RAM of the encoder needs a
@@ -69,7 +87,7 @@ one-port wrapper maps every RAM of 65 to 256 words and more than 39 bits to
 that macro. The 12 banks take 33,500 um2 of macro area.
 
 Results
--------
+~~~~~~~
 
 The layouts of ``enc_dma`` and ``enc_intra`` ran on the RTL of commit
 ``8c83f1e``, ``enc_decide`` on ``9f3726e``, ``enc_tq`` and ``enc_window`` on
@@ -105,31 +123,6 @@ The figures come from ``make pnr PNR_UNIT=enc_<unit>``, and
 ``tools/logs/pnr_enc_<unit>.txt`` keeps an excerpt of each run.
 
 Equivalence
------------
+~~~~~~~~~~~
 
-``make equiv`` proves the transform unit's layout (``enc_tq``) in 59 s. It
-refuses the reference of every other encoder layout, because the reference
-holds x values. Mode decision's reference also holds x at reads that can
-pass the end of an array, which are in the RTL, but most of the x values are
-not. The reference
-writer builds a register that an ``if`` and an exclusive ``else if`` load,
-with no final ``else``, as a parallel select whose default is x, behind the
-register's enable, so the x is never loaded. A four-line register with a
-ready signal that excludes the running state shows it, and the same register
-without the exclusion gives no x. The proof takes the reference's x values
-as free, under which the netlist must agree with every value that an x can
-take, so an x that a register could load would fail the proof. The table gives the proofs run by hand with
-the job that ``tools/eqcheck_unit.sh`` writes, on the reference that it
-refused. Only exit 0 counts as a pass.
-
-===========  ================================  ======================================
-Layout       ``make equiv``                    Proof by hand, x values free
-===========  ================================  ======================================
-enc_tq       exit 0, equivalent, 59 s          not needed
-enc_host     refused (x)                       equivalent, 14 s
-enc_dma      refused (x)                       equivalent, 112 s
-enc_intra    refused (x)                       equivalent, 334 s
-enc_coder    refused (x)                       equivalent, 19 s
-enc_decide   refused (x, x at an index)        equivalent, 124 s
-enc_window   refused (x)                       equivalent, 55 s
-===========  ================================  ======================================
+{{ENC EQUIV}}

@@ -104,7 +104,10 @@ the coefficient buffer. From then on no beat or row can reach either DMA
 direction, so their idle flags cannot fall back, and frame control samples
 them only after this step. The frame completes in the cycle after both are
 seen idle. ``FRAME_DONE`` is therefore set a few cycles after the last write
-response, within the specification's limit of eight.
+response, within the specification's limit of eight. An abort that reaches
+frame control in the cycle in which the frame completes does not stop it.
+The frame completes, and ``ABORT_DONE`` is set in the same cycle, which
+empties the queue.
 
 The first read or write error, or the stream writer's overflow, moves frame
 control into teardown: ``frame.stop`` is held, no further MB is handed over,
@@ -113,7 +116,14 @@ discards the data of outstanding bursts, and the write DMA completes the
 bursts it has issued. Teardown ends when all of them are idle, counted from
 the second teardown cycle, when every unit has seen ``frame.stop``, and then
 ``FRAME_ERROR`` is set and the block halts. An abort runs the same teardown
-and ends with ``ABORT_DONE``.
+and ends with ``ABORT_DONE``. Both DMA directions still report their first
+error response during a teardown, so that frame control can capture an error
+that arrives during an abort. It then sets ``FRAME_ERROR`` together with
+``ABORT_DONE``.
+
+The error is captured with the address of the MB that mode decision is
+working on. When no MB is in mode decision, because it waits for the data of
+the next one, the address is that of the next MB in the walk.
 
 DMA
 ---
@@ -128,7 +138,8 @@ tied high. A tag FIFO of 16 entries holds the destination of each
 outstanding burst, since all reads use one ID and return in order. The first
 error response of a frame is reported with the stream of its destination,
 and from then on, and during a teardown, no request is issued and returned
-data is dropped.
+data is dropped. A teardown alone does not hide the first error response
+from frame control.
 
 ``sqb_enc_srcbuf`` fetches the source in groups of four MB columns, 16 luma
 rows and 8 chroma rows of 64 bytes each (fewer bytes in the last group of a

@@ -72,6 +72,8 @@ module sqb_enc_ctrl
   logic [1:0] error_resp;
   logic error_overflow;
   logic error_held;
+  logic error_capture;
+  logic [MB_ADDR_W-1:0] error_addr;
 
   // Geometry of the frame
   assign mb_cols = (MB_COL_W + 1)'(cfg.width >> 4);
@@ -217,6 +219,13 @@ module sqb_enc_ctrl
     end
   end
 
+  // Keep the first error of a frame, also when it arrives during an abort's teardown
+  assign error_capture = !error_held && ((error_in && (state == STATE_RUN || state == STATE_DRAIN)) ||
+      ((err_rd.error || err_wr.error) && (state == STATE_TEARDOWN)));
+
+  // Name the MB that mode decision works on, or the next one while it waits for its data
+  assign error_addr = (walk_done || (taken_count != decided_count)) ? current_addr : addr;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ctl.error_stream <= STREAM_SIDE;
@@ -226,11 +235,11 @@ module sqb_enc_ctrl
       error_held <= 1'b0;
     end else if (queue.pop) begin
       error_held <= 1'b0;
-    end else if (error_in && !error_held && (state == STATE_RUN || state == STATE_DRAIN)) begin
+    end else if (error_capture) begin
       ctl.error_stream <= error_stream;
       ctl.error_resp <= error_resp;
       ctl.error_overflow <= error_overflow;
-      ctl.error_mb <= current_addr;
+      ctl.error_mb <= error_addr;
       error_held <= 1'b1;
     end
   end
@@ -284,7 +293,7 @@ module sqb_enc_ctrl
           end
         end
         STATE_DRAIN: begin
-          if (ctl.abort || error_in) begin
+          if (error_in || (ctl.abort && !done_ready)) begin
             aborting <= ctl.abort;
             frame.running <= 1'b0;
             frame.stop <= 1'b1;
@@ -293,6 +302,9 @@ module sqb_enc_ctrl
             ctl.frame_done <= 1'b1;
             frame.running <= 1'b0;
             state <= STATE_IDLE;
+
+            // An abort in the completion cycle lets the frame complete and then finds none running
+            ctl.abort_done <= ctl.abort;
           end
         end
         STATE_TEARDOWN: begin

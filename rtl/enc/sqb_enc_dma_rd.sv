@@ -173,8 +173,8 @@ module sqb_enc_dma_rd
       err.stream <= STREAM_SIDE;
       err.resp   <= RESP_OKAY;
     end else begin
-      err.error <= beat_error && !error_seen && !blocked;
-      if (beat_error && !error_seen && !blocked) begin
+      err.error <= beat_error && !error_seen;
+      if (beat_error && !error_seen) begin
         err.resp <= m_axi_rresp;
         case (tag_dest)
           2'(DEST_WIN): err.stream <= STREAM_REF;

@@ -451,8 +451,8 @@ module sqb_enc_dma_wr
       err.stream <= STREAM_REC;
       err.resp   <= RESP_OKAY;
     end else begin
-      err.error <= response_pop && m_axi_bresp[1] && !error_seen && !blocked;
-      if (response_pop && m_axi_bresp[1] && !error_seen && !blocked) begin
+      err.error <= response_pop && m_axi_bresp[1] && !error_seen;
+      if (response_pop && m_axi_bresp[1] && !error_seen) begin
         err.resp   <= m_axi_bresp;
         err.stream <= response_source ? STREAM_OUT : STREAM_REC;
       end

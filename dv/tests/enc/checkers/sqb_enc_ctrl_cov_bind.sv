@@ -15,7 +15,7 @@ bind sqb_enc_ctrl sqb_enc_ctrl_cov u_ctrl_cov (
     .last_column   (last_column),
     .avail_d       (pos.avail_d),
     .wait_fetch    (ctl.wait_fetch),
-    .capture       (error_in && !error_held && (state == STATE_RUN || state == STATE_DRAIN)),
+    .capture       (error_capture),
     .error_stream  (error_stream),
     .error_resp    (error_resp),
     .error_overflow(error_overflow),

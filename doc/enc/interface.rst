@@ -1794,8 +1794,8 @@ Requests that meet
        ``RESUME`` after you see ``FRAME_ERROR``.
    * - An error response on the last write response of a frame
      - The frame fails. It does not complete, the done record is unchanged,
-       and ``FRAME_ERROR`` and ``HALTED`` are set in that cycle, because no
-       burst is outstanding.
+       and ``FRAME_ERROR`` and ``HALTED`` are set in one cycle, at most 8
+       cycles after that response, the same limit as for ``FRAME_DONE``.
    * - A read error response in the cycle of a frame's last write response
      - Cannot happen, because every read of a frame has completed before its
        last MB is coded, and the next frame's reads start only after that

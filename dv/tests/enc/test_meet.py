@@ -74,7 +74,9 @@ class Scene:
 
         # Clear FRAME_DONE and see irq fall
         access = await self.timing.write("INT_STATUS", H.INT_FRAME_DONE, self.timing.cycle + 8)
-        fall = await self.timing.wait_until(lambda: self.timing.falls(access.issued))
+        # Take the cycle of the fall itself, which can come before the write's response has returned
+        await self.timing.wait_until(lambda: self.timing.falls(access.issued))
+        fall = self.timing.falls(access.issued)[0]
         self.write_delay = fall - 1 - access.taken
         assert 0 <= self.write_delay and fall <= access.answered + 1, \
             f"INT_STATUS write taken in {access.taken}, answered in {access.answered}, irq low from {fall}"

@@ -16,6 +16,16 @@ from .regs import H, REGISTERS, error_fields, status_fields
 CLOCK_NS = 2.222
 QUIET_IN_RESET = ("s_axil_awready", "s_axil_wready", "s_axil_arready", "s_axil_bvalid", "s_axil_rvalid",
                   "m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid", "m_axi_bready", "m_axi_rready")
+# Request and response fields that must be known while their valid is asserted
+QUALIFIED_OUTPUTS = {
+    "m_axi_awvalid": ("m_axi_awid", "m_axi_awaddr", "m_axi_awlen", "m_axi_awsize", "m_axi_awburst", "m_axi_awlock",
+                      "m_axi_awcache", "m_axi_awprot"),
+    "m_axi_wvalid": ("m_axi_wstrb", "m_axi_wlast"),
+    "m_axi_arvalid": ("m_axi_arid", "m_axi_araddr", "m_axi_arlen", "m_axi_arsize", "m_axi_arburst", "m_axi_arlock",
+                      "m_axi_arcache", "m_axi_arprot"),
+    "s_axil_bvalid": ("s_axil_bresp",),
+    "s_axil_rvalid": ("s_axil_rresp",),
+}
 IDLE_INPUTS = ("s_axil_awvalid", "s_axil_wvalid", "s_axil_bready", "s_axil_arvalid", "s_axil_rready",
                "m_axi_awready", "m_axi_wready", "m_axi_bvalid", "m_axi_arready", "m_axi_rvalid")
 
@@ -29,7 +39,8 @@ def high(signal):
 
 
 class EncBench(AxilPort):
-    def __init__(self, dut, read_latency=120, r_stall=0.3, b_stall=0.3, request_stall=0.2, seed=1):
+    def __init__(self, dut, read_latency=120, r_stall=0.3, b_stall=0.3, request_stall=0.2, seed=1,
+                 watch_controls=False):
         self.dut = dut
         self.log = logging.getLogger("cocotb.tb")
         self.log.setLevel(logging.INFO)
@@ -54,6 +65,8 @@ class EncBench(AxilPort):
         self.set_request_stalls(request_stall)
         AxilPort.__init__(self, AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n)
         cocotb.start_soon(self._monitor())
+        if watch_controls:
+            cocotb.start_soon(self._watch_controls())
 
     def clear_trace(self):
         self.ar_starts = []
@@ -103,6 +116,29 @@ class EncBench(AxilPort):
                 self.b_cycles.append(self.cycle)
                 if int(dut.m_axi_bresp.value):
                     self.b_errors.append(self.cycle)
+
+    async def _watch_controls(self):
+        """Fail on the first cycle out of reset with an unknown control output"""
+        dut = self.dut
+        clock_edge = RisingEdge(dut.clk)
+        handshakes = [(name, getattr(dut, name)) for name in CONTROL_OUTPUTS]
+        qualified = [(getattr(dut, valid), [(name, getattr(dut, name)) for name in fields])
+                     for valid, fields in QUALIFIED_OUTPUTS.items()]
+        self.log.info("watching %d control outputs and %d request fields for x after reset", len(handshakes),
+                      sum(len(fields) for _, fields in qualified))
+        checked = 0
+        while True:
+            await clock_edge
+            if not high(dut.rst_n):
+                continue
+            unknown = [name for name, signal in handshakes if not known(signal)]
+            for valid, fields in qualified:
+                if high(valid):
+                    unknown += [name for name, signal in fields if not known(signal)]
+            assert not unknown, f"cycle {self.cycle}: unknown out of reset: {unknown}"
+            checked += 1
+            if checked % 20_000 == 0:
+                self.log.info("control outputs known on %d cycles out of reset", checked)
 
     def reads_outstanding(self):
         return len(self.ar_requests) - self.r_lasts

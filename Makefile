@@ -21,7 +21,7 @@ export BLOCK
 include tools/tools.mk
 
 .PHONY: all lint lint-bnn lint-hdr lint-enc test test-all test-verilator elab elab-bnn elab-hdr elab-enc \
-  synth synth-bnn synth-hdr synth-enc pnr equiv gate gate-bnn gate-hdr mutants mutants-bnn mutants-hdr mutants-enc formal \
+  synth synth-bnn synth-hdr synth-enc pnr equiv gate gate-bnn gate-hdr gate-enc mutants mutants-bnn mutants-hdr mutants-enc formal \
   coverage clean
 
 all: lint test elab
@@ -114,14 +114,16 @@ equiv:
 	$(EQUIV_CMD)
 
 # Run top-level tests of each selected block on its synthesized netlist from an unknown state
-gate: $(addprefix gate-,$(filter bnn hdr,$(BLOCKS)))
-	@$(call NOT_YET,gate)
+gate: $(addprefix gate-,$(BLOCKS))
 
 gate-bnn:
 	$(GATE_CMD)
 
 gate-hdr:
 	$(GATE_HDR_CMD)
+
+gate-enc:
+	$(GATE_ENC_CMD)
 
 MUTANT_TABLE_bnn := dv/mutants/mutants.tsv
 MUTANT_TABLE_hdr := dv/tests/hdr/mutants.tsv

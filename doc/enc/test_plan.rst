@@ -32,7 +32,9 @@ The testbench is in ``dv/tests/enc/enctb`` and reuses the shared library in
        on R and B, 20 % on AR, AW and W by default). The memory and the
        register master are reset with the block. A monitor records each read
        request, read burst end and write response by cycle, and a watchdog
-       fails a test that hangs.
+       fails a test that hangs. A test can also have every handshake output
+       and ``irq`` checked for x on each cycle out of reset, with the
+       request and response fields checked while their valid is asserted.
    * - ``frames.py``
      - Places each frame's NV12 source, side records, REC planes and output
        buffer at 64-byte bases off 4 KiB boundaries with padded strides, runs
@@ -79,6 +81,10 @@ Frames
      - ``test_frames.test_idr_p_i_p``
    * - The smallest frame, 16x16
      - ``test_frames.test_smallest_frame``
+   * - A 48x16 I frame with I16x16 and I4x4 MBs, then a P frame with
+       P_Skip, P_L0_16x16 and I4x4 MBs, with the control outputs checked
+       for x (the gate-level case)
+     - ``test_frames.test_i_then_p_48x16``
    * - Every I16x16 and chroma intra mode, and I4x4, with
        ``MODE_ENABLE`` intra settings
      - ``test_frames.test_intra_modes``

@@ -55,25 +55,25 @@ async def test_smallest_frame(dut):
 
 
 @cocotb.test()
-async def test_i_then_p_48x32(dut):
+async def test_i_then_p_48x16(dut):
     """Skip, inter and intra MBs in a small P frame, with every control output watched for x"""
-    width, height = 48, 32
+    width, height = 48, 16
 
     # Flatten the first MB so that it codes as I16x16
     luma, chroma = texture(width, height, 141)
     luma = luma.copy()
-    luma[:16, :16] = 128
+    luma[:, :16] = 128
     first = (luma, chroma)
-    vectors = [(0, 0), (0, 0), (6, -3), (0, 0), (-9, 5), (0, 0)]
+    vectors = [(0, 0), (6, -3), (0, 0)]
 
     def specs(rng):
         from encmodel import encode_frame
 
-        # Predict the P frame from the I frame's reconstruction, then invert MB 3 so that it goes intra
+        # Predict the P frame from the I frame's reconstruction, then invert the last MB so that it goes intra
         i_frame = encode_frame(first[0], first[1], intra(width, height))
         target_luma, target_chroma = predicted((i_frame.rec_y, i_frame.rec_uv), vectors, width, height)
         target_luma = target_luma.copy()
-        target_luma[16:32, :16] = 255 - first[0][16:32, :16]
+        target_luma[:, 32:] = 255 - first[0][:, 32:]
 
         # Offer each vector as the external candidate
         side = side_for(width, height)
@@ -83,14 +83,13 @@ async def test_i_then_p_48x32(dut):
         return [(intra(width, height), first, None),
                 (inter(width, height, side_enable=True), (target_luma, target_chroma), side)]
 
-    bench, jobs = await code_and_check(dut, 141, specs, watch_controls=True)
+    # Log progress often, because the synthesized netlist runs a few cycles a second
+    bench, jobs = await code_and_check(dut, 141, specs, watch_controls=True, progress=1_000)
 
     # Check that the scene reaches the MB kinds it is meant to
     log_kinds(bench, jobs)
-    i_kinds = {mb.kind for mb in jobs[0].expected.mbs}
-    p_kinds = {mb.kind for mb in jobs[1].expected.mbs}
-    assert {"I16x16", "I4x4"} <= i_kinds, f"the I frame reaches only {i_kinds}"
-    assert {"P_Skip", "P_L0_16x16", "I4x4"} <= p_kinds, f"the P frame reaches only {p_kinds}"
+    assert [mb.kind for mb in jobs[0].expected.mbs] == ["I16x16", "I4x4", "I4x4"]
+    assert [mb.kind for mb in jobs[1].expected.mbs] == ["P_Skip", "P_L0_16x16", "I4x4"]
 
 
 @cocotb.test()

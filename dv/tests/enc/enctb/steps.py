@@ -15,10 +15,10 @@ FRAME_CYCLES = 20_000
 MB_CYCLES = 2_000
 
 
-async def open_bench(dut, seed, watchdog=300_000, **options):
+async def open_bench(dut, seed, watchdog=300_000, progress=20_000, **options):
     """Reset the block, enable it and give the test its random generator and allocator"""
     bench = EncBench(dut, seed=seed, **options)
-    await bench.start(watchdog=watchdog)
+    await bench.start(watchdog=watchdog, progress=progress)
     rng = np.random.default_rng(seed)
     return bench, rng, Allocator(rng)
 

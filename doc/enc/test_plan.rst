@@ -228,3 +228,23 @@ The long tier (``make test-all``, entry ``enc_top_perf_long``) measured 732.5
 cycles per MB for the I frame (673,864 cycles, every MB I4x4) and 727.4 for
 the P frame (669,222 cycles, 918 P_L0_16x16 and 2 I4x4 MBs). Both frames
 matched the model, and the I frame also matched the decoder.
+
+Synthesized netlist
+-------------------
+
+``make gate BLOCK=enc`` runs ``test_frames.test_i_then_p_48x16`` on the
+synthesized netlist of the whole block, which ``make synth BLOCK=enc``
+writes to ``build/synth_enc``. The netlist is simulated with the zero-delay
+ASAP7 cell models and the macro models, and every flop starts unknown,
+because no initial value is loaded. The case checks the stream bytes, the
+REC planes and the done record of both frames against the model, and
+decodes both streams. From the first cycle after reset to the end of the
+test, every handshake output and ``irq`` must be known, and each request and
+response field must be known while its valid is asserted. The run stops
+before it starts if an RTL file is newer than the netlist, so you must
+synthesize again after an RTL change.
+
+The netlist holds about 217,000 cells. The simulator needs several minutes
+to elaborate it and then runs two to three clock cycles a second, so the
+6,000 cycles of the two frames take most of an hour. The same case runs on
+the RTL in ``make test``.

@@ -50,11 +50,12 @@ ENC_SUITE = [
 
 # Top-level tests: per-landing frames stay at 64x48 or below, larger frames run in the long tier
 TOP_FILES = ["rtl/sqb_enc_default.f", "rtl/macro_models.f"]
-TOP_CHECKERS = ["dv/checkers/sqb_ram_fifo_chk.sv", "dv/checkers/sqb_ram_fifo_bind.sv"]
+TOP_CHECKERS = ["dv/checkers/sqb_ram_fifo_chk.sv", "dv/checkers/sqb_ram_fifo_bind.sv",
+                "dv/checkers/sqb_frame_queue_chk.sv", "dv/checkers/sqb_frame_queue_bind.sv"]
 
 
 def top_checkers():
-    """Every encoder checker and bind file, and the RAM FIFO checker"""
+    """Every encoder checker and bind file, and the RAM FIFO and frame queue checkers"""
     folder = ROOT / "dv" / "tests" / "enc" / "checkers"
     return sorted(str(f.relative_to(ROOT)) for f in folder.glob("sqb_enc_*.sv")) + TOP_CHECKERS
 
@@ -79,10 +80,19 @@ ENC_SUITE += [
     top("errors"),
     top("perf"),
     top("narrow", filelists=["rtl/sqb_enc_narrow.f", "rtl/macro_models.f"]),
-    dict(top("perf", env=["ENC_LONG=1", "COCOTB_TEST_FILTER=test_throughput_"], tier="long", timeout=7200),
-         name="enc_top_perf_long"),
     dict(top("frames", env=["ENC_LONG=1", "COCOTB_TEST_FILTER=test_long_"], tier="long", timeout=7200),
          name="enc_top_frames_long"),
+]
+
+# Full-size frames, quality scenes and cycle-placed requests run on Verilator, which takes less CPU time
+# per cycle on these frames. The entries share one Verilator model, since their sources match.
+ENC_SUITE += [
+    dict(top("perf", env=["ENC_FULL_SIZE=1", "COCOTB_TEST_FILTER=test_throughput_(i|p)_frame$"], sim="verilator",
+             timeout=3600), name="enc_top_perf_frames"),
+    dict(top("perf", env=["ENC_LONG=1", "COCOTB_TEST_FILTER=test_throughput_p_frame_1080p"], sim="verilator",
+             tier="long", timeout=7200), name="enc_top_perf_1080p"),
+    top("quality", sim="verilator"),
+    top("meet", sim="verilator"),
 ]
 
 
@@ -101,4 +111,11 @@ ENC_SUITE += [
     MC,
     dict(MC, name="enc_mc_narrow", defines=["SQB_ENC_MAX_WIDTH=256"]),
     {**unit("intra", "sqb_enc_intra_tb"), "random_init": "sqb_enc_intra_tb"},
+]
+
+# Cases that the coverage plan names: abort and push timing at the top, overflow with a full stream buffer
+ENC_SUITE += [
+    top("cover"),
+    dict(unit("stream", "sqb_enc_stream_tb"), name="enc_stream_cover", random_init="sqb_enc_stream_tb",
+         tests="dv/tests/enc/unit/stream/test_stream_cover.py"),
 ]

@@ -7,15 +7,6 @@ HDR_BUILDS := hdr_default hdr_narrow
 ENC_BUILDS := enc_default enc_narrow
 LINT_DIR := build/lint
 BLOCKS := $(if $(filter all,$(BLOCK)),bnn hdr enc,$(BLOCK))
-# Steps that the encoder block does not have yet: with BLOCK=all they run for the other blocks and say
-# so, and with BLOCK=enc they fail
-ifeq ($(BLOCK),enc)
-NOT_YET = echo "$(1): the encoder block has no $(1) step yet (see the known issues list)"; exit 1
-else ifeq ($(BLOCK),all)
-NOT_YET = echo "$(1): not run for the encoder block: it has no $(1) step yet (see the known issues list)"
-else
-NOT_YET = true
-endif
 export BLOCK
 
 include tools/tools.mk

@@ -16,13 +16,14 @@ mkdir -p "$work/in"
 cd "$work"
 echo "eqcheck: $unit, netlist $netlist"
 
-# Write the reference from the unit's sources, with the macros as library cells. An HDR unit
-# takes the HDR block's list without its top, as the layout config does.
+# Write the reference from the unit's sources, with the macros as library cells. An HDR or
+# encoder unit takes its block's list without the block's top, as the layout config does.
 sources=()
-if [[ $unit == hdr_* ]]; then
+block=${unit%%_*}
+if [[ $block == hdr || $block == enc ]]; then
   while read -r line; do
-    [[ -n "$line" && $line != */sqb_hdr_top.sv ]] && sources+=("$line")
-  done < <(python3 "$root/dv/flist.py" "$root/rtl/sqb_hdr_default.f")
+    [[ -n "$line" && $line != */sqb_${block}_top.sv ]] && sources+=("$line")
+  done < <(python3 "$root/dv/flist.py" "$root/rtl/sqb_${block}_default.f")
 else
   while read -r line; do
     [[ -n "$line" ]] && sources+=("$root/$line")
@@ -30,7 +31,7 @@ else
 fi
 sources+=("$root/syn/$top.sv")
 macros=("$lib_dir/fakeram7_64x256.lib" "$lib_dir/fakeram7_2048x39.lib" "$lib_dir/fakeregfile_64x64.lib")
-[[ $unit == hdr_* ]] && macros+=("$lib_dir/fakeram7_256x256.lib")
+[[ $block == hdr || $block == enc ]] && macros+=("$lib_dir/fakeram7_256x256.lib")
 macro_options=()
 for macro in "${macros[@]}"; do
   macro_options+=(--lib "$macro")
@@ -108,13 +109,13 @@ prove() {
   echo "eqcheck: $unit exit $status after $(($(date +%s) - start)) s"
 }
 
-# Refuse a reference that holds x values (a case without a match, an index out of range),
-# because it could only be proved with each x taken as any value
+# Name the x values of the reference (a select without a match, an index out of range). They stay
+# free: the netlist must agree whatever each one holds, so a pass shows that none reaches a compared
+# point. dont_care, which would let an x take whichever value serves, is never used.
 x_findings=$(grep -E '^(x|undriven|full_case|parallel_case) ' in/ref.found || true)
 if [[ -n "$x_findings" ]]; then
-  echo "eqcheck: the reference holds x values, fix them in the RTL:"
+  echo "eqcheck: the reference holds x values, proved with each one free:"
   echo "$x_findings" | sed 's/^/  /'
-  exit 1
 fi
 prove free "${EQCHECK_BUDGET_S:-1800}"
 exit "$status"

@@ -40,7 +40,7 @@ GATE_HDR_CMD = GATE_NETLIST=$(GATE_HDR_NETLIST) GATE_TOP=sqb_hdr_top GATE_TEST_D
   GATE_CASES=test_frames.test_smallest_frame GATE_BUILD_DIR=$(CURDIR)/build/gate_hdr tools/gate_hook.sh
 
 # The synthesized default build of the encoder block from X: an I frame then a P frame at the top level.
-# Allow 90 minutes, because the run took 27 to 45 on a loaded machine.
+# Allow 90 minutes, because the run took 16 to 45 on a loaded machine.
 GATE_ENC_NETLIST = build/synth_enc/sqb_enc_top.v
 GATE_ENC_CMD = GATE_NETLIST=$(GATE_ENC_NETLIST) GATE_TOP=sqb_enc_top GATE_TEST_DIR=dv/tests/enc \
   GATE_CASES=test_frames.test_i_then_p_48x16 GATE_TIMEOUT=5400 GATE_BUILD_DIR=$(CURDIR)/build/gate_enc \

@@ -599,6 +599,6 @@ synthesize again after an RTL change.
 
 The netlist holds about 217,000 cells. The simulator needs several minutes
 to elaborate it and then runs two to five clock cycles a second, so the
-6,000 cycles of the two frames took 27 to 45 minutes in ``make gate
+6,000 cycles of the two frames took 16 to 45 minutes in ``make gate
 BLOCK=enc`` on a loaded machine. The same case runs on the RTL in
 ``make test``.

@@ -7,21 +7,12 @@ HDR_BUILDS := hdr_default hdr_narrow
 ENC_BUILDS := enc_default enc_narrow
 LINT_DIR := build/lint
 BLOCKS := $(if $(filter all,$(BLOCK)),bnn hdr enc,$(BLOCK))
-# Steps that the encoder block does not have yet: with BLOCK=all they run for the other blocks and say
-# so, and with BLOCK=enc they fail
-ifeq ($(BLOCK),enc)
-NOT_YET = echo "$(1): the encoder block has no $(1) step yet (see the known issues list)"; exit 1
-else ifeq ($(BLOCK),all)
-NOT_YET = echo "$(1): not run for the encoder block: it has no $(1) step yet (see the known issues list)"
-else
-NOT_YET = true
-endif
 export BLOCK
 
 include tools/tools.mk
 
 .PHONY: all lint lint-bnn lint-hdr lint-enc test test-all test-verilator elab elab-bnn elab-hdr elab-enc \
-  synth synth-bnn synth-hdr synth-enc pnr equiv gate gate-bnn gate-hdr mutants mutants-bnn mutants-hdr mutants-enc formal \
+  synth synth-bnn synth-hdr synth-enc pnr equiv gate gate-bnn gate-hdr gate-enc mutants mutants-bnn mutants-hdr mutants-enc formal \
   coverage clean
 
 all: lint test elab
@@ -114,14 +105,16 @@ equiv:
 	$(EQUIV_CMD)
 
 # Run top-level tests of each selected block on its synthesized netlist from an unknown state
-gate: $(addprefix gate-,$(filter bnn hdr,$(BLOCKS)))
-	@$(call NOT_YET,gate)
+gate: $(addprefix gate-,$(BLOCKS))
 
 gate-bnn:
 	$(GATE_CMD)
 
 gate-hdr:
 	$(GATE_HDR_CMD)
+
+gate-enc:
+	$(GATE_ENC_CMD)
 
 MUTANT_TABLE_bnn := dv/mutants/mutants.tsv
 MUTANT_TABLE_hdr := dv/tests/hdr/mutants.tsv

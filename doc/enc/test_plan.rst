@@ -32,7 +32,9 @@ The testbench is in ``dv/tests/enc/enctb`` and reuses the shared library in
        on R and B, 20 % on AR, AW and W by default). The memory and the
        register master are reset with the block. A monitor records each read
        request, read burst end and write response by cycle, and a watchdog
-       fails a test that hangs.
+       fails a test that hangs. A test can also have every handshake output
+       and ``irq`` checked for x on each cycle out of reset, with the
+       request and response fields checked while their valid is asserted.
    * - ``frames.py``
      - Places each frame's NV12 source, side records, REC planes and output
        buffer at 64-byte bases off 4 KiB boundaries with padded strides, runs
@@ -88,6 +90,10 @@ Frames
      - ``test_frames.test_idr_p_i_p``
    * - The smallest frame, 16x16
      - ``test_frames.test_smallest_frame``
+   * - A 48x16 I frame with I16x16 and I4x4 MBs, then a P frame with
+       P_Skip, P_L0_16x16 and I4x4 MBs, with the control outputs checked
+       for x (the gate-level case)
+     - ``test_frames.test_i_then_p_48x16``
    * - Every I16x16 and chroma intra mode, and I4x4, with
        ``MODE_ENABLE`` intra settings
      - ``test_frames.test_intra_modes``
@@ -575,3 +581,24 @@ first error of a frame.
    * - Resume while halted
      - ``test_errors.test_side_slverr_resume``
      - ``c_resume_halted``
+
+Synthesized netlist
+-------------------
+
+``make gate BLOCK=enc`` runs ``test_frames.test_i_then_p_48x16`` on the
+synthesized netlist of the whole block, which ``make synth BLOCK=enc``
+writes to ``build/synth_enc``. The netlist is simulated with the zero-delay
+ASAP7 cell models and the macro models, and every flop starts unknown,
+because no initial value is loaded. The case checks the stream bytes, the
+REC planes and the done record of both frames against the model, and
+decodes both streams. From the first cycle after reset to the end of the
+test, every handshake output and ``irq`` must be known, and each request and
+response field must be known while its valid is asserted. The run stops
+before it starts if an RTL file is newer than the netlist, so you must
+synthesize again after an RTL change.
+
+The netlist holds about 217,000 cells. The simulator needs several minutes
+to elaborate it and then runs two to five clock cycles a second, so the
+6,000 cycles of the two frames took 16 to 45 minutes in ``make gate
+BLOCK=enc`` on a loaded machine. The same case runs on the RTL in
+``make test``.

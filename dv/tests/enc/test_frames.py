@@ -55,6 +55,44 @@ async def test_smallest_frame(dut):
 
 
 @cocotb.test()
+async def test_i_then_p_48x16(dut):
+    """Skip, inter and intra MBs in a small P frame, with every control output watched for x"""
+    width, height = 48, 16
+
+    # Flatten the first MB so that it codes as I16x16
+    luma, chroma = texture(width, height, 141)
+    luma = luma.copy()
+    luma[:, :16] = 128
+    first = (luma, chroma)
+    vectors = [(0, 0), (6, -3), (0, 0)]
+
+    def specs(rng):
+        from encmodel import encode_frame
+
+        # Predict the P frame from the I frame's reconstruction, then invert the last MB so that it goes intra
+        i_frame = encode_frame(first[0], first[1], intra(width, height))
+        target_luma, target_chroma = predicted((i_frame.rec_y, i_frame.rec_uv), vectors, width, height)
+        target_luma = target_luma.copy()
+        target_luma[:, 32:] = 255 - first[0][:, 32:]
+
+        # Offer each vector as the external candidate
+        side = side_for(width, height)
+        side["flags"] = FLAG_CANDIDATE
+        side["mv_x"] = [v[0] for v in vectors]
+        side["mv_y"] = [v[1] for v in vectors]
+        return [(intra(width, height), first, None),
+                (inter(width, height, side_enable=True), (target_luma, target_chroma), side)]
+
+    # Log progress often, because the synthesized netlist runs a few cycles a second
+    bench, jobs = await code_and_check(dut, 141, specs, watch_controls=True, progress=1_000)
+
+    # Check that the scene reaches the MB kinds it is meant to
+    log_kinds(bench, jobs)
+    assert [mb.kind for mb in jobs[0].expected.mbs] == ["I16x16", "I4x4", "I4x4"]
+    assert [mb.kind for mb in jobs[1].expected.mbs] == ["P_Skip", "P_L0_16x16", "I4x4"]
+
+
+@cocotb.test()
 async def test_intra_modes(dut):
     """Every I16x16 and chroma mode, and I4x4, under the MODE_ENABLE intra settings"""
     width, height = 64, 48

@@ -80,25 +80,34 @@ hang.
        its 3,316 partitions in a process of its own. A miter of the two
        copies did not finish. ``dv/mutants/equiv/prove.py ID --table
        dv/tests/hdr/mutants.tsv --eqy`` still runs the flow.
-   * - The encoder block has no coverage step, no gate-level run and no
-       layout yet. ``make coverage`` and ``make gate`` say so and run the
-       other blocks; with ``BLOCK=enc`` they fail.
-     - The block is not at release. Its coverage exclusions and plan points
-       are still to be written.
+   * - The encoder's gate-level run takes one test case, a 48x16 I frame and P
+       frame on one seed, with zero-delay cell models, and takes 16 to 45
+       minutes (``make gate BLOCK=enc``).
+     - The netlist of about 219,000 cells runs at two to five cycles a second
+       in the simulator, so larger frames would take hours. Every frame test
+       runs on the RTL in ``make test``.
+   * - The encoder's long tier (``make test-all BLOCK=enc``: the 1920x1080 P
+       frame, the 2,048-wide frame and the read footprint at 640x360) was not
+       run on the final RTL. The 1920x1080 P frame gave 759.3 cycles per MB
+       before the last changes to frame control, the transform unit and the
+       DMA error responses.
+     - The 1080p frame alone takes about an hour on Verilator. The 640x360
+       I and P frames run in ``make test`` on the final RTL.
    * - Before layout, flops on paths from the encoder's input ports miss
        hold by up to 15.7 ps in ``make synth BLOCK=enc`` (-517 ps in total).
      - Synthesis does not repair hold. Every encoder layout repairs it and
        meets hold at both corners (``make pnr``).
-   * - The encoder's window layout (``make pnr PNR_UNIT=enc_window``) misses
-       setup at the slow corner by 53.3 ps, on input paths from the frame
-       settings to the window's row stride register. The encoder block is not
-       released on this RTL.
-     - The window's registers see 166 to 521 ps of clock tree against the
-       100 ps of the port clock, so hold repair padded these input paths
-       with up to 22 buffers. Its register-to-register paths meet with
-       71.8 ps to spare. Two layouts were run. A port clock latency of its
-       own in the unit's floorplan file, as the scratchpad has, was not
-       tried.
+   * - Two encoder layouts miss setup at the slow corner: the window by
+       53.3 ps (``make pnr PNR_UNIT=enc_window``) and the DMA by 34.8 ps
+       (``make pnr PNR_UNIT=enc_dma``), both on input paths from the frame
+       settings. The encoder block is not released on this RTL.
+     - The two units' registers see up to 334 ps (DMA) and 521 ps (window) of
+       clock tree against the 100 ps of the port clock, so hold repair padded
+       these input paths with up to 22 buffers. Their register-to-register
+       paths meet. Each layout was run twice; the DMA met (+112.7 ps) on its
+       RTL before the last change to the DMA error responses. A port clock
+       latency of their own in the units' floorplan files, as the
+       scratchpad has, was not tried.
    * - Each encoder reference window bank (108 x 128 bits) takes a whole
        256x256 macro, 33,500 um2 for the 12 banks.
      - The one-port RAM wrapper maps every RAM of 65 to 256 words and more
@@ -123,12 +132,6 @@ hang.
      - The bound counts each level at the longest code that its suffix
        length can reach. The stream stays within the profile; only the bytes
        grow.
-   * - The encoder tests bound ``ERR_MB`` by the MB rows of the failing
-       range only, and no test makes the cycle-level requests that meet in
-       the specification's table (a push in the cycle of a take, an error on
-       a frame's last write response, two error responses in one cycle).
-     - These need a memory model and a register master that place an event
-       in a given cycle, which the testbench does not have yet.
    * - The encoder write DMA burst properties are checked to depth 17 only,
        the frame order properties to depth 20, and the entropy coder's MB
        order to depth 16 (``make formal BLOCK=enc``; that each MB is taken

@@ -2,7 +2,8 @@ BNN block sign-off
 ==================
 
 This page gives the sign-off figures of the BNN block on the RTL of its
-newest release, with the make target that measured each one. The targets
+newest release (1.0.1, commit ``acb0162``), with the make target that
+measured each one. The targets
 and the results that a user of the block needs stand in the README.
 
 Checks
@@ -14,8 +15,8 @@ Check                             Result                                        
 Lint                              clean on all five builds                       ``make lint BLOCK=bnn``
 Elaboration                       no latch, loop, undriven or multiply driven    ``make elab BLOCK=bnn``
                                   net in the default build
-Line and branch coverage          100.0 % of lines (2,601 of 2,601), 99.97 %     ``make coverage
-                                  of branches (3,145 of 3,146), 13 points        BLOCK=bnn``
+Line and branch coverage          100.0 % of lines (2,607 of 2,607), 99.97 %     ``make coverage
+                                  of branches (3,151 of 3,152), 13 points        BLOCK=bnn``
                                   excluded with reasons, 126 of 126 plan
                                   points hit and 1 listed as unreachable
 Proofs                            no layer reads a bank being written and the    ``make formal
@@ -27,7 +28,9 @@ Mutants, 30 one-line faults       29 killed, 1 proved equivalent (m26), none    
                                   waived                                         BLOCK=bnn``
 Synthesized netlist from X        control outputs known after reset; two         ``make gate BLOCK=bnn``
                                   register and job-ring tests and a three-layer
-                                  network (24x16 frame) pass against the model
+                                  network (24x16 frame) pass against the model,
+                                  on the RTL of release 1.0. Not run again on
+                                  1.0.1
 ================================  =============================================  ======================
 
 The mutant table (``dv/mutants/mutants.tsv``) holds 30 rows. Row m12 left it
@@ -46,10 +49,12 @@ default simulator cannot finish it within the test's two-hour limit.
 Synthesis
 ---------
 
-Synthesis of the default build (``make synth BLOCK=bnn``) gives 144,837
-cells and 187,491 um2, with 34 macros of 2048x39, 33 of 64x256 and 7
-register files of 64x64. Before layout, flops on paths from input ports miss
-hold by up to 15.7 ps, which every unit's layout repairs.
+Synthesis of the default build (``make synth BLOCK=bnn``, commit
+``debf4cd``) gives 142,972 cells and 187,347 um2, with 34 macros of 2048x39,
+33 of 64x256 and 7 register files of 64x64. Every unit meets 2,222 ps with
+wires estimated from the area, with a worst slack of +138.9 ps, and +443.6 ps
+without wires. Before layout, flops on paths from input ports miss hold by
+up to 15.7 ps, which every unit's layout repairs.
 
 Layout
 ------
@@ -71,16 +76,18 @@ routing saw.
 Unit               Cells     Macros  Nets        Slow setup /      Fast setup /      Routed
                                      routed      hold (ps)         hold (ps)         netlist
 =================  ========  ======  ==========  ================  ================  ===========
-host port          29,841    2       26,201      +483.2 / +28.6    +678.0 / +14.2    proved, 8 s
+host port          31,961    2       27,971      +471.2 / +60.7    +663.9 / +12.5    proved, 52 s
 sequencer          13,895    0       13,650      +643.8 / +29.2    +752.8 / +9.9     proved, 9 s
 DMA                14,344    0       14,788      +652.1 / +36.9    +747.9 / +7.9     proved, 8 s
 weight buffer      54,508    32      42,874      +115.7 / +75.0    +534.4 / +13.1    proved, 28 s
-scratchpad         105,187   34      86,636      +272.8 / +59.7    +776.2 / +16.1    proved, 307 s
+scratchpad         107,056   34      88,288      +166.4 / +29.8    +775.2 / +13.4    proved, 40 s
 array              80,392    0       86,675      +681.0 / +70.7    +781.2 / +15.1    proved, 102 s
 post-processing    36,441    6       32,803      +228.4 / +46.9    +668.1 / +13.8    proved, 64 s
 =================  ========  ======  ==========  ================  ================  ===========
 
-Every layout routes every net with no router DRC violation. The figures come
+The host port and the scratchpad were laid out again on the RTL of 1.0.1,
+and the other units keep their layouts of 1.0, because their sources did not
+change. Every layout routes every net with no router DRC violation. The figures come
 from ``make pnr PNR_UNIT=<unit>`` and the proofs from
 ``make equiv PNR_UNIT=<unit>``, which prove each routed netlist equal to its
 RTL with x values free. ``tools/logs/pnr_<unit>.txt`` keeps an excerpt of

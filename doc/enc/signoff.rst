@@ -14,7 +14,26 @@ Checks
 Synthesis
 ---------
 
-{{ENC SYNTH}}
+Synthesis of the default build (``make synth BLOCK=enc``, commit
+``67a0962``) gives 219,107 cells and 77,524 um2, with 14 macros of 256x256
+and 29 register files of 64x64. Every unit meets 2,222 ps with wires
+estimated from the area. The worst slack is +45.1 ps, in the stream writer,
+and +370.3 ps without wires. Before layout, flops on paths from input ports
+miss hold by up to 15.7 ps, which layout repairs.
+
+=========  ==========  =========  ==========  =========  ==========
+Unit       Slack (ps)  Unit       Slack (ps)  Unit       Slack (ps)
+=========  ==========  =========  ==========  =========  ==========
+regs       +116.7      srcbuf     +82.5       decide     +174.4
+ctrl       +280.0      side       +206.0      tq         +200.8
+dma_rd     +241.4      mc         +292.7      cavlc      +360.2
+dma_wr     +67.0       intra      +209.7      stream     +45.1
+refwin     +79.1
+=========  ==========  =========  ==========  =========  ==========
+
+The synthesis run aims at 90 % of the period, so that the nets that it
+leaves to layout without buffers still meet the full period in the timing
+report. The clock of the constraints file stays at 2,222 ps.
 
 Layout
 ------
@@ -89,16 +108,16 @@ that macro. The 12 banks take 33,500 um2 of macro area.
 Results
 ~~~~~~~
 
-The layouts of ``enc_dma`` and ``enc_intra`` ran on the RTL of commit
-``8c83f1e``, ``enc_decide`` on ``9f3726e``, ``enc_tq`` and ``enc_window`` on
-``53e332c``, and ``enc_host`` and ``enc_coder`` on ``9cd9ab7``. The sources
-of each unit are the same at ``9cd9ab7``.
+The layouts of ``enc_host``, ``enc_dma`` and ``enc_coder`` ran on the RTL of
+commit ``67a0962``. ``enc_intra`` ran on ``8c83f1e``, ``enc_decide`` on
+``9f3726e``, and ``enc_tq`` and ``enc_window`` on ``53e332c``, and the
+sources of these four units are the same at ``67a0962``.
 
 ==========  =========  ===============  =======  ======  ===========  ======================  ======================
 Layout      Die (um)   Cell area (um2)  Cells    Macros  Nets routed  Slow setup / hold (ps)  Fast setup / hold (ps)
 ==========  =========  ===============  =======  ======  ===========  ======================  ======================
-enc_host    100 x 100  2,705            22,346   0       21,723       +302.4 / +33.0          +701.6 / +9.1
-enc_dma     150 x 150  5,638            23,113   14      22,812       +112.7 / +36.1          +509.1 / +15.2
+enc_host    100 x 100  2,696            22,215   0       21,591       +285.1 / +35.3          +676.9 / +8.9
+enc_dma     150 x 150  5,689            24,392   14      23,298       -34.8 / +41.5           +577.5 / +18.2
 enc_window  280 x 280  42,526           75,819   12      77,188       -53.3 / +64.5           +453.5 / +10.6
 enc_intra   140 x 140  8,455            25,164   2       25,254       +670.1 / +32.2          +755.3 / +10.4
 enc_decide  210 x 210  16,500           141,255  0       139,890      +154.8 / +50.3          +532.7 / +17.0
@@ -106,15 +125,19 @@ enc_tq      180 x 180  10,650           74,187   6       78,165       +524.5 / +
 enc_coder   130 x 130  4,752            25,146   9       23,450       +249.7 / +43.3          +615.1 / +14.6
 ==========  =========  ===============  =======  ======  ===========  ======================  ======================
 
-Every layout routes every net with no router DRC violation. All but the
-window meet setup and hold at both corners. The window misses setup at the
-slow corner by 53.3 ps on two ends, on paths from ``frame_cfg`` to
-``stride10`` in ``sqb_enc_refwin``. Its registers see 166 to 521 ps of clock
+Every layout routes every net with no router DRC violation. Five of the
+seven meet setup and hold at both corners. The window and the DMA miss setup
+at the slow corner, both on input paths from the frame settings
+(``frame_cfg``) that hold repair padded. The DMA misses by 34.8 ps at the
+source fetcher's address register, and met (+112.7 ps) on its RTL before the
+last change to the error responses of the two DMA units. The window misses
+by 53.3 ps on two ends, at ``stride10`` in ``sqb_enc_refwin``. Its registers see 166 to 521 ps of clock
 tree at the slow corner and 101 to 296 ps at the fast corner, far more than
 the 100 ps of the port clock, so hold repair put 22 buffers on the worst of
 these input paths, and about 22,000 hold buffers in all. Its register-to-register paths
-meet with 71.8 ps to spare. A ``PORT_CLOCK_LATENCY`` in its floorplan file,
-as the scratchpad has, should remove that padding, but was not tried. The
+meet with 71.8 ps to spare. A ``PORT_CLOCK_LATENCY`` in the floorplan files of
+the two units, as the scratchpad has, should remove that padding, but was
+not tried. The
 run before commit ``e4b4584`` missed by 58.5 ps, from ``stride10`` through
 the window top subtract to ``top_luma``, which that commit moved to a stage
 of its own.
@@ -125,4 +148,23 @@ The figures come from ``make pnr PNR_UNIT=enc_<unit>``, and
 Equivalence
 ~~~~~~~~~~~
 
-{{ENC EQUIV}}
+``make equiv PNR_UNIT=enc_<unit>`` proves every encoder layout equal to its
+RTL, with exit 0. The references of all layouts but ``enc_tq`` hold x
+values. The reference writer builds a register that an ``if`` and an
+exclusive ``else if`` load, with no final ``else``, as a parallel select
+whose default is x, behind the register's enable, and mode decision's
+reference also holds an x at an index. The proof takes each x as free, so
+the netlist must agree with the reference whatever the x holds, and a pass
+shows that no x reaches a compared register or output.
+
+===========  ==========================  ==========
+Layout       Result                      Proof time
+===========  ==========================  ==========
+enc_host     equivalent, x values free   6 s
+enc_dma      equivalent, x values free   6 s
+enc_window   equivalent, x values free   75 s
+enc_intra    equivalent, x values free   58 s
+enc_decide   equivalent, x values free   94 s
+enc_tq       equivalent, no x            59 s
+enc_coder    equivalent, x values free   12 s
+===========  ==========================  ==========

@@ -238,12 +238,8 @@ its stream is decoded after the model's IDR stream.
        completion bound and the frame gap); the others exact
      - ``test_perf.test_counters``
 
-``make test`` (entry ``enc_top_perf_frames``) measured 766.5 cycles per MB
-for the 640x360 I frame (705,147 cycles, every MB I4x4) and 761.4 for the P
-frame (700,500 cycles, 918 P_L0_16x16 and 2 I4x4 MBs). ``make test-all``
-(entry ``enc_top_perf_1080p``) measured 759.3 for the 1920x1080 P frame
-(6,195,690 cycles, 8,152 P_L0_16x16, 4 P_Skip and 4 I4x4 MBs). Every frame
-matched the model and the decoder.
+Every frame of these tests must match the model and the decoder. The README
+gives the figures that they measure.
 
 Quality
 -------
@@ -352,31 +348,10 @@ on the data of the last run with ``--report-only``.
 A unit test is named with its folder under ``dv/tests/enc`` (for example
 ``unit/stream/test_stream.test_emulation_prevention``).
 
-``make coverage BLOCK=enc`` measured the following at commit a084dde, with
-two jobs on a loaded 8-core machine. The run took 14 entries on 9 models,
-837 s of wall time and 1,157 s of CPU time with an empty compiler cache.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 25 45
-
-   * - Figure
-     - Target
-     - Measured
-   * - Lines
-     - 90 %
-     - 4,090 of 4,174 (98.0 %)
-   * - Branches
-     - 90 %
-     - 3,302 of 3,362 (98.2 %)
-   * - Plan points
-     - every point hit
-     - 67 of 67
-   * - Exclusions
-     - each with a reason
-     - two wrapper files whose procedural code no encoder build
-       elaborates (``sqb_ram_1p``, whose instances all map onto macros, and
-       ``sqb_skid``, which no unit instantiates), and no line or branch
+The exclusions cover two wrapper files whose procedural code no encoder
+build elaborates (``sqb_ram_1p``, whose instances all map onto macros, and
+``sqb_skid``, which no unit instantiates), and no line or branch. The
+block's sign-off page gives the measured figures.
 
 Frames
 ~~~~~~

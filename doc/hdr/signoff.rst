@@ -2,7 +2,8 @@ HDR block sign-off
 ==================
 
 This page gives the sign-off figures of the HDR and denoise block on the RTL
-of its newest release, with the make target that measured each one. The
+of its newest release (1.0.1, commit ``c355899``), with the make target that
+measured each one. The
 targets and the results that a user of the block needs stand in the README.
 
 Checks
@@ -14,8 +15,8 @@ Check                             Result                                        
 Lint                              clean on both builds                           ``make lint BLOCK=hdr``
 Elaboration                       no latch, loop, undriven or multiply driven    ``make elab BLOCK=hdr``
                                   net in the default build
-Line and branch coverage          100.0 % of lines (1,363 of 1,363) and of       ``make coverage
-                                  branches (1,619 of 1,619), 12 points           BLOCK=hdr``
+Line and branch coverage          100.0 % of lines (1,362 of 1,362) and of       ``make coverage
+                                  branches (1,617 of 1,617), 12 points           BLOCK=hdr``
                                   excluded with reasons, 99 of 99 plan points
                                   hit and 2 listed as unreachable
 Proofs                            frame ordering, write burst beats, histogram   ``make formal
@@ -27,7 +28,9 @@ Mutants, 30 one-line faults       27 killed, 3 proved equivalent (h20, h22,     
                                   h25), none waived                              BLOCK=hdr``
 Synthesized netlist from X        control outputs known after reset; two 16x8    ``make gate BLOCK=hdr``
                                   frames (three exposures with the reference,
-                                  then one exposure) pass against the model
+                                  then one exposure) pass against the model,
+                                  on the RTL of release 1.0. Not run again on
+                                  1.0.1
 ================================  =============================================  ======================
 
 The gate-level run takes ``test_frames.test_smallest_frame`` on the
@@ -37,10 +40,11 @@ zero-delay cell models, in about four minutes.
 Synthesis
 ---------
 
-Synthesis of the default build (``make synth BLOCK=hdr``) gives 75,827 cells
-and 24,820 um2, with four 256x256 line buffer macros and 11 register files
-of 64x64 for the stream and OUT buffers. Worst setup slack is +136.5 ps with
-wires estimated from the area. Before layout, flops on paths from input
+Synthesis of the default build (``make synth BLOCK=hdr``, commit
+``e34b71c``) gives 76,065 cells and 24,835 um2, with four 256x256 line
+buffer macros and 11 register files of 64x64 for the stream and OUT buffers.
+Worst setup slack is +198.8 ps with wires estimated from the area, and
++541.7 ps without wires. Before layout, flops on paths from input
 ports miss hold by up to 15.7 ps, which layout repairs.
 
 Layout
@@ -64,7 +68,7 @@ Layout         Die (um)    Cell      Cells   Macros  Nets        Slow setup /   
                            area                      routed      hold (ps)         hold (ps)         netlist
                            (um2)
 =============  ==========  ========  ======  ======  ==========  ================  ================  ===========
-hdr_host       130 x 130   5,793     49,778  0       47,957      +557.2 / +66.5    +696.7 / +8.6     proved, 39 s
+hdr_host       130 x 130   5,758     49,552  0       47,721      +553.5 / +50.0    +697.5 / +8.7     proved, 74 s
 hdr_merge      100 x 100   2,227     17,567  0       18,686      +613.9 / +43.3    +1,028.9 / +2.5   proved, 38 s
 hdr_window     180 x 180   12,682    14,777  4       12,756      +719.5 / +33.6    +1,081.9 / +3.8   proved, 9 s
 hdr_denoise    110 x 110   1,954     15,972  0       16,598      +602.1 / +40.1    +1,026.2 / +8.3   proved, 18 s
@@ -72,7 +76,9 @@ hdr_stats      90 x 90     1,773     14,794  0       13,770      +522.4 / +38.2 
 hdr_dma        140 x 140   5,603     29,057  11      27,354      +507.6 / +47.8    +694.5 / +14.9    proved, 20 s
 =============  ==========  ========  ======  ======  ==========  ================  ================  ===========
 
-Every layout routes every net with no router DRC violation. The figures come
+``hdr_host`` was laid out again on the RTL of 1.0.1, and the other layouts
+are those of 1.0, because their sources did not change. Every layout routes
+every net with no router DRC violation. The figures come
 from ``make pnr PNR_UNIT=hdr_<unit>`` and the proofs from
 ``make equiv PNR_UNIT=hdr_<unit>``, each against the RTL that
 ``tools/logs/pnr_hdr_<unit>.txt`` names. The proofs take x values of the

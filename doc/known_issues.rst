@@ -86,13 +86,12 @@ hang.
      - The netlist of about 219,000 cells runs at two to five cycles a second
        in the simulator, so larger frames would take hours. Every frame test
        runs on the RTL in ``make test``.
-   * - The encoder's long tier (``make test-all BLOCK=enc``: the 1920x1080 P
-       frame, the 2,048-wide frame and the read footprint at 640x360) was not
-       run on the final RTL. The 1920x1080 P frame gave 759.3 cycles per MB
-       before the last changes to frame control, the transform unit and the
-       DMA error responses.
-     - The 1080p frame alone takes about an hour on Verilator. The 640x360
-       I and P frames run in ``make test`` on the final RTL.
+   * - The encoder's long-tier frame tests (the 2,048-wide frame and the read
+       footprint at 640x360, ``make test-all``, ``enc_top_frames_long``)
+       were not run on the final RTL.
+     - They take the default simulator many minutes per frame. The
+       1920x1080 P frame of the long tier ran on the final RTL, and every
+       per-landing frame test runs in ``make test``.
    * - Before layout, flops on paths from the encoder's input ports miss
        hold by up to 15.7 ps in ``make synth BLOCK=enc`` (-517 ps in total).
      - Synthesis does not repair hold. Every encoder layout repairs it and

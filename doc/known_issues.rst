@@ -144,9 +144,16 @@ hang.
        failed frames only. The MB order check slows sharply past depth 16;
        the same order is asserted in every simulation.
    * - With two jobs, ``make lint``, ``make test`` and ``make elab`` of the BNN
-       block take about 14 minutes, over the ten-minute aim, and its six CI
-       steps need about 38 minutes, over the half-hour aim.
-     - The BNN suite needs 1,509 s of CPU time on the simulator, and its
-       longest entry (``top_bankfit``) alone takes 357 s. The six steps need
-       4,574 s of CPU time, half of which is about 38 minutes. The
-       continuous integration page gives each step.
+       block need about 12 minutes, over the ten-minute aim, and its six CI
+       steps about 37 minutes, over the half-hour aim.
+     - They need 1,389 s and 4,420 s of CPU time. The longest BNN entry
+       (``top_bankfit``) now runs at the limit of the quarter-depth build
+       and takes 85 s instead of 409 s, and the mutant step takes its
+       baselines from the regression, but the suite itself is large. The
+       continuous integration page gives each step of the last full run.
+   * - With two jobs, ``make lint``, ``make test`` and ``make elab`` of the
+       encoder block need about 12 minutes, over the ten-minute aim, and its
+       six CI steps about 40 minutes, over the half-hour aim.
+     - They need about 1,450 s and 4,750 s of CPU time in the last full run.
+       The 640x360 throughput frames alone take about 600 s in ``make test``
+       and the top-level frame entry about 450 s in ``make coverage``.

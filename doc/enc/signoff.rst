@@ -9,7 +9,34 @@ needs stand in the README.
 Checks
 ------
 
-{{ENC CHECKS}}
+================================  =============================================  ======================
+Check                             Result                                         Measured by
+================================  =============================================  ======================
+Lint                              clean on both builds                           ``make lint BLOCK=enc``
+Elaboration                       no latch, loop, undriven or multiply driven    ``make elab BLOCK=enc``
+                                  net in the default build
+Line and branch coverage          97.8 % of lines (4,096 of 4,186), 98.2 %       ``make coverage
+                                  of branches (3,319 of 3,380), two files        BLOCK=enc``
+                                  excluded with reasons, 67 of 67 plan points
+                                  hit
+Proofs                            11 of 11 runs pass. The read DMA, the          ``make formal
+                                  stream's emulation prevention and byte         BLOCK=enc``
+                                  count, and each MB taken once are proved
+                                  without a bound; write bursts to depth 17,
+                                  frame order to depth 20 and the entropy
+                                  coder's MB order to depth 16
+Mutants, 30 one-line faults       27 killed, 1 proved equivalent (e28), 2        ``make mutants
+                                  waived with their reasons (e07, e16)           BLOCK=enc``
+Synthesized netlist from X        control outputs known after reset; a 48x16     ``make gate BLOCK=enc``
+                                  I frame and P frame match the model and the
+                                  decoder, in 981 s
+Routed netlists equal to RTL      all seven layouts proved                       ``make equiv
+                                                                                 PNR_UNIT=enc_<unit>``
+================================  =============================================  ======================
+
+The mutant table (``dv/tests/enc/mutants.tsv``) holds 30 rows. Rows e22 and
+e23 left it because their lines are gone, and e31 and e32 were taken from
+second draws in their place, as the table's header records.
 
 Synthesis
 ---------

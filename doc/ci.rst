@@ -34,22 +34,29 @@ Step                   Runs
                        coverage, checked against that block's figures, exclusions and plan.
 =====================  ======================================================================
 
-Last full run
--------------
+Last full runs
+--------------
 
-The last full run, on commit ``99b08e5`` with all three blocks, passed
-every step on an 8-core machine with eight jobs while other jobs loaded it.
-The encoder had no mutant or coverage step then.
+Two full runs of ``.ci/run`` were made on the final tree of this release
+work, each in a fresh clone with an empty HOME on an 8-core machine with
+eight jobs, while other work loaded the machine. The first (commit
+``ae55839``) passed every step but the coverage step, which failed on stale
+names in one encoder cover binding and on the shared frame queue, which the
+BNN builds carry but never instantiate. The second (commit ``4098072``),
+with both mended, passed every step. The CPU time of the same steps moved
+by up to 40 % between the runs with the load of the machine.
 
-=====================  ==================================================  ========  ========
-Step                   Result                                              Wall      CPU
-=====================  ==================================================  ========  ========
-``make lint``          clean on all nine builds                            54 s      36 s
-``make test``          899 test cases passed, none failed                  727 s     2,938 s
-``make elab``          passes for the three default builds                 2 s       2 s
-``make mutants``       60 of 60 rows (BNN and HDR) as their tables state   167 s     963 s
-``make formal``        34 of 34 proofs and cover runs passed               410 s     1,542 s
-``make coverage``      BNN and HDR figures and plans met                   569 s     3,412 s
-=====================  ==================================================  ========  ========
+=====================  ============================================  ==========  ==========
+Step                   Result of the second run                      First CPU   Second CPU
+=====================  ============================================  ==========  ==========
+``make lint``          clean on all nine builds                      25 s        39 s
+``make test``          926 test cases passed, none failed            3,000 s     4,210 s
+``make elab``          passes for the three default builds           2 s         2 s
+``make mutants``       90 of 90 rows as their tables state           1,600 s     1,824 s
+``make formal``        34 of 34 proofs and cover runs passed         1,288 s     1,275 s
+``make coverage``      figures and plans of all three blocks met     4,655 s     4,438 s
+=====================  ============================================  ==========  ==========
 
-The whole run took 32 minutes of wall time and 148 minutes of CPU time.
+The first run took 44 minutes of wall time and 176 minutes of CPU time, and
+the second 47 minutes and 197 minutes. On two cores the second run's CPU
+time needs at least 99 minutes.

@@ -157,3 +157,8 @@ hang.
      - They need about 1,450 s and 4,750 s of CPU time in the last full run.
        The 640x360 throughput frames alone take about 600 s in ``make test``
        and the top-level frame entry about 450 s in ``make coverage``.
+   * - The whole ``.ci/run`` took 176 minutes of CPU time in one run and 197
+       in the next on the same steps, against the budget of 180 minutes.
+     - The CPU time of the same entries moved by up to 40 % with the load
+       of the machine. The continuous integration page gives both runs by
+       step.

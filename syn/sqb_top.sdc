@@ -6,21 +6,13 @@ set input_min 20
 set output_max [expr {0.30 * $clock_period}]
 set output_min 20
 
-# Ports are timed against the registers of the neighbouring units, which sit behind a
-# clock tree of their own. The unit layouts report 69 to 144 ps of insertion delay at the
-# fast corner, and the weight buffer 188 to 270 ps, so 100 ps sits near the low end. One
-# value serves both checks and both corners, so that the output budget of one unit and the
-# input budget of the next add up to the path between their registers. A value near the
-# least keeps the hold padding of outputs small, and inputs are padded only by what a
-# deeper tree adds.
+# Ports are timed against the registers of the neighbouring units. Until the clock tree is
+# built, a virtual clock with the core clock's ideal latency stands for them. The layout then
+# times each port against the clock pin of one of the unit's own registers at each corner,
+# because at integration the neighbours' registers sit on a tree balanced to the unit's own.
+# The budgets do not add up between two units, since each side may take 70% of the period, so
+# the paths between units are timed whole only in the synthesis of the block.
 set port_clock_latency 100
-
-# Take the latency from the unit's floorplan file where its own tree is far deeper, because at
-# integration the neighbouring units' registers are balanced to the same tree as this unit's.
-# Left at 100 ps, the scratchpad pads every input for hold by the difference.
-if {[info exists ::env(PORT_CLOCK_LATENCY)]} {
-  set port_clock_latency $::env(PORT_CLOCK_LATENCY)
-}
 
 # Define the core clock
 create_clock -name clk -period $clock_period [get_ports clk]

@@ -50,16 +50,12 @@ export DIE_AREA ?= 0 0 420 420
 export CORE_AREA ?= 5 5 415 415
 export PLACE_DENSITY ?= 0.55
 
-# Time the reset once placement has buffered it
-export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timing.tcl
+# Time the ports on the built clock tree, and repair there instead of in the clock tree step
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(DESIGN_DIR)/port_timing.tcl
 
 # Repair hold once more after global route, past the first pass's buffer budget
 export POST_GLOBAL_ROUTE_TCL = $(DESIGN_DIR)/hold_repair.tcl
-
-# Repair hold again on the routed design where the floorplan file sets a margin for it
-ifneq ($(ROUTED_HOLD_MARGIN),)
-export POST_DETAIL_ROUTE_TCL = $(DESIGN_DIR)/routed_hold.tcl
-endif
 
 # Report each corner and the wiring at the end
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/signoff.tcl

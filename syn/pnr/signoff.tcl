@@ -2,9 +2,9 @@
 
 set failures {}
 
-# Report setup and hold slack at each corner
+# Report clock insertion delay and setup and hold slack at each corner
 foreach corner $::env(CORNERS) {
-  report_clock_latency -clock clk -corner $corner -digits 1
+  report_clock_latency -clocks clk -scenes $corner -digits 1
   set setup [worst_slack -max -corner $corner]
   set hold [worst_slack -min -corner $corner]
   puts "signoff: $corner setup slack [format %.1f $setup] ps, hold slack [format %.1f $hold] ps"
@@ -23,17 +23,18 @@ foreach net [[ord::get_db_block] getNets] {
 puts "signoff: $unrouted of $signal_nets signal nets unrouted"
 if {$unrouted > 0} { lappend failures "unrouted nets" }
 
+# Let the database check the routing of every net
+if {![design_is_routed -verbose]} {
+  puts "signoff: the database reports unrouted nets"
+  lappend failures "design not routed"
+}
+
 # Count the router's design rule violations
 set drc_file [open [file join $::env(REPORTS_DIR) 5_route_drc.rpt]]
 set drc_count [regexp -all -line {^\s*violation type} [read $drc_file]]
 close $drc_file
 puts "signoff: $drc_count router design rule violations"
 if {$drc_count > 0} { lappend failures "router design rule violations" }
-
-# Check the wires for opens
-set wiring_faults [check_wiring]
-puts "signoff: $wiring_faults wiring faults"
-if {$wiring_faults > 0} { lappend failures "wiring faults" }
 
 # Fail the step on any missed target
 if {[llength $failures] > 0} {

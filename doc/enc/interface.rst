@@ -211,7 +211,7 @@ Every register resets to 0 except ``ID``, ``CONFIG`` and ``FRAME_MODES``.
      - RO
      - [2:0] ``STREAM`` of the captured error (0 SIDE, 1 SRC, 2 REF, 3 REC,
        4 OUT). [5:4] ``RESP`` (2 SLVERR, 3 DECERR, 0 with ``OVERFLOW``). [6]
-       ``OVERFLOW``: the stream reached the end of the output buffer. [8]
+       ``OVERFLOW``: the stream overflowed the output buffer. [8]
        ``VALID``, set by the first frame error since reset. [31:16]
        ``FRAME_ID`` of the failed frame.
    * - 0x024
@@ -1633,17 +1633,19 @@ Errors, abort and halt
      - The frame stops. Mode decision and the entropy coder stop at their
        next MB boundary, outstanding read bursts complete and their data is
        dropped, and issued write bursts complete with their data. A burst
-       whose address was already presented when the error arrived is still
-       issued, because AXI does not let a request be withdrawn, and no other
-       burst is issued. Buffered REC rows and stream bytes are dropped. When every outstanding burst has
-       its last beat or response, ``ERR_STATUS``, ``ERR_MB``,
+       whose address is presented no later than 2 cycles after the error
+       response can still be issued, and no other burst is. Other buffered
+       REC rows and stream bytes are dropped. When every outstanding burst
+       has its last beat or response, ``ERR_STATUS``, ``ERR_MB``,
        ``INT_STATUS.FRAME_ERROR`` and ``STATUS.HALTED`` are set in one
        cycle. The done record is unchanged, and the queued frames are kept.
-   * - The stream reaches ``OUT_BASE + OUT_SIZE``
-     - Every stream byte below ``OUT_BASE + OUT_SIZE`` is written, and no
-       byte at or above it. The frame is then torn down as for a burst
-       error, with ``ERR_STATUS.OVERFLOW`` set, ``STREAM`` 4 and ``RESP``
-       0, and ``DONE_BYTES`` is set to ``OUT_SIZE`` in the cycle in which
+   * - The stream overflows the output buffer
+     - A stream of exactly ``OUT_SIZE`` bytes fits. Only a stream byte at or
+       above ``OUT_BASE + OUT_SIZE`` is an overflow. Every stream byte below
+       ``OUT_BASE + OUT_SIZE`` is written, and no byte at or above it. The
+       frame is then torn down as for a burst error, with
+       ``ERR_STATUS.OVERFLOW`` set, ``STREAM`` 4 and ``RESP`` 0, and
+       ``DONE_BYTES`` is set to ``OUT_SIZE`` in the cycle in which
        ``FRAME_ERROR`` is set. The other registers of the done record are
        unchanged.
    * - ``CTRL.RESUME`` while halted
@@ -1652,7 +1654,9 @@ Errors, abort and halt
        ignored.
    * - ``CTRL.ABORT`` while a frame runs
      - The frame is torn down as for an error, without ``ERR_STATUS``,
-       ``ERR_MB`` or ``FRAME_ERROR``. Then the queue is emptied and
+       ``ERR_MB`` or ``FRAME_ERROR``. The abort takes effect no later than
+       the cycle of its write response, and bursts then follow the rule for
+       an error response in that cycle. Then the queue is emptied and
        ``INT_STATUS.ABORT_DONE`` is set. ``STATUS.ABORTING`` is set from the
        write until then. The stream packer drops its bytes from the write
        on, so an abort never causes an overflow. An error response that

@@ -298,7 +298,8 @@ reference frame and filters in time, and otherwise it reads no reference and
 filters in space only. The block reads only the streams that the frame uses
 (E0 and OUT always, E1 with two or three exposures, E2 with three, REF with
 ``REF_ENABLE``), and the registers of the other streams are neither checked
-nor used.
+nor used. REF may be the OUT frame itself (same base and stride), and the
+block then updates it in place. No other overlap of REF with OUT is allowed.
 
 Push checks
 ~~~~~~~~~~~
@@ -512,9 +513,9 @@ Statistics
 The histogram, the counts and the pixel count of the record are gathered
 over the whole frame as described in `Pixel formats in memory`_. The record
 is written after the last output row, in two bursts of 16 beats and 1 beat.
-A frame that ends in an error or an abort before its record's first burst is
-issued writes no record. Record bursts that are already issued complete, so
-an error or abort after that point can leave the record partly written.
+After an error or an abort a record burst is issued only as `Errors, abort
+and halt`_ allows, and every issued record burst completes, so a frame that
+ends in an error or an abort can leave no record or a partly written one.
 
 Model check tolerance
 ~~~~~~~~~~~~~~~~~~~~~
@@ -606,14 +607,13 @@ Errors, abort and halt
      - Action
    * - SLVERR or DECERR on any read or write burst
      - The frame stops issuing pixels. Outstanding read bursts complete and
-       their data is dropped. Issued write bursts complete. A burst that the
-       DMA was already requesting can still be issued after the error
-       response (at most one read burst, and a write burst whose request
-       starts within 4 cycles of the response), and no other burst is. The first error is captured in ``ERR_STATUS``.
-       When every outstanding burst has its last beat or response,
-       ``INT_STATUS.FRAME_ERROR`` and ``STATUS.HALTED`` are set. No
-       further record burst is issued (see `Statistics`_), and the queued
-       frames are kept.
+       their data is dropped. Issued write bursts complete. Bursts can still
+       be issued after the error response (at most one read burst, and write
+       bursts, each of whose requests starts within 4 cycles of the
+       response), and no other burst is. The first error is captured in
+       ``ERR_STATUS``. When every outstanding burst has its last beat or
+       response, ``INT_STATUS.FRAME_ERROR`` and ``STATUS.HALTED`` are set,
+       and the queued frames are kept.
    * - ``CTRL.RESUME`` while halted
      - ``HALTED`` is cleared and the next queued frame, if any, starts. Its
        reference can be the failed frame's partly written output, so abort
@@ -621,7 +621,9 @@ Errors, abort and halt
        ignored.
    * - ``CTRL.ABORT`` while a frame runs
      - The frame is torn down as for an error, without ``ERR_STATUS`` or
-       ``FRAME_ERROR``. Then the queue is emptied and
+       ``FRAME_ERROR``. The abort takes effect no later than the cycle of its
+       write response, and bursts then follow the rule for an error response
+       in that cycle. Then the queue is emptied and
        ``INT_STATUS.ABORT_DONE`` is set. ``STATUS.ABORTING`` is set from the
        write until then. An error response that arrives during the teardown
        is captured and reported as for an error in the cycle of the abort

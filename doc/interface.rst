@@ -301,12 +301,14 @@ so the subordinate must return read data and write responses in issue order.
 
 * Every burst is INCR with 16-byte beats, 1 to 16 beats long, and never
   crosses a 4 KiB boundary.
+* Addresses are computed modulo 2^32.
 * At most eight read bursts are outstanding. A read burst is issued only when
-  its client has room for all of its beats, so the master does not hold
-  ``m_axi_rready`` low for a client.
+  its client has room for all of its beats, so ``m_axi_rready`` is high
+  whenever ``m_axi_rvalid`` is high.
 * A write address is issued only when all of its data beats are held by the
-  master, so every W beat follows its AW without waiting on another unit. The
-  number of write bursts outstanding is not part of this specification.
+  master, so every W beat follows its AW without waiting on another unit, and
+  ``m_axi_wvalid`` never drops inside a burst. The number of write bursts
+  outstanding is not part of this specification.
 * Reads are issued in priority order descriptor, event slot, luma, weight.
   Writes are issued in priority order event, candidate. You must not rely on
   any other order between requests of different kinds.
@@ -327,9 +329,9 @@ so the subordinate must return read data and write responses in issue order.
    * - Luma
      - Per frame row, reads of the beats from the 16-byte aligned address at
        or below the row start to the beat that holds the last pixel of the
-       row. A row can be read more than once, because each channel group
-       restarts the row ring. Up to 15 bytes before and after a row may be
-       read.
+       row. A row is read at most once per channel group, because each
+       channel group restarts the row ring. Up to 15 bytes before and after a
+       row may be read.
    * - Weight
      - Per channel group, one read of the group's bytes, split into bursts.
    * - Event
@@ -452,8 +454,8 @@ writes. Reset values are for the default build.
      - ``RETRY``
      - RW
      - 64
-     - [15:0] cycles between reads of a slot that was found valid, 1 to
-       65,535.
+     - [15:0] retry wait in cycles for a slot that was found valid (see
+       `Event writer`_), 1 to 65,535.
    * - 0x044
      - ``WT_BASE``
      - RW
@@ -816,7 +818,8 @@ words. Reserved bits are ignored.
    * - 2
      - [31:0]
      - line_stride
-     - Bytes from one luma row to the next.
+     - Bytes from one luma row to the next. Any value, including 0 and
+       negative values (two's complement).
    * - 3
      - [7:0]
      - table_start
@@ -979,12 +982,13 @@ beat that holds slot ``EVQ_PROD``.
   OKAY write response it advances ``EVQ_PROD``, which wraps from
   ``EVQ_SIZE - 1`` to 0.
 * If the valid bit is set, the queue is full. The writer sets
-  ``STATUS.EVQ_OVERFLOW`` and ``INT_STATUS.EVQ_OVERFLOW``, waits ``RETRY``
-  cycles and reads the slot again. It keeps the event, so no event is lost
-  or written twice, and clears ``STATUS.EVQ_OVERFLOW`` once it finds the slot
-  clear. Every read that finds the slot valid sets
-  ``INT_STATUS.EVQ_OVERFLOW`` again, so a bit that you clear while the queue
-  is still full returns at the next retry.
+  ``STATUS.EVQ_OVERFLOW`` and ``INT_STATUS.EVQ_OVERFLOW``. From the data
+  beat of that read it waits at least ``RETRY`` cycles and then requests the
+  slot read again, which is issued in the order given under `Memory port`_.
+  It keeps the event, so no event is lost or written twice, and clears
+  ``STATUS.EVQ_OVERFLOW`` once it finds the slot clear. Every read that
+  finds the slot valid sets ``INT_STATUS.EVQ_OVERFLOW`` again, so a bit that
+  you clear while the queue is still full returns at the next retry.
 * If the slot read or the event write gets an error response, the writer
   stops with the event kept at its head. It sets ``STATUS.EVQ_STOPPED``,
   ``INT_STATUS.EVQ_FAULT`` and ``LAST_ERROR``. To recover, clear the valid
@@ -1244,7 +1248,8 @@ Errors
        ``LAST_ERROR`` are set. Jobs continue until the writer's queue is
        full.
    * - Event queue full
-     - Overflow status and interrupt, retry after ``RETRY`` cycles, no loss.
+     - Overflow status and interrupt, a retry of the slot read (see
+       `Event writer`_), no loss.
    * - More than 1,024 candidates in a frame
      - Later records are dropped, the truncation flag is set.
    * - Register access to an unmapped address
@@ -1266,9 +1271,11 @@ path. The block stops issuing work, lets the pipeline drain, discards the
 job's outstanding luma and weight read data up to the last beat of each
 burst, completes every candidate write whose address was issued and drops
 the others, restores the frame's candidate state, and then hands over the
-event. Descriptor, slot and event transfers are not part of a job and
-complete normally. After teardown no AXI burst of the job is outstanding, and
-the next job starts from a clean state.
+event. A luma or weight read whose address is presented no later than 2
+cycles after the error response can still be issued, and no other is.
+Descriptor, slot and event transfers are not part of a job and complete
+normally. After teardown no AXI burst of the job is outstanding, and the
+next job starts from a clean state.
 
 Abort and halt
 --------------
@@ -1393,7 +1400,7 @@ Concurrent requests
        completes normally or gets SLVERR, and the order is free.
    * - You clear a valid bit while the writer reads that slot
      - A slot read as clear stays clear, because you only clear. A slot read
-       as valid is read again after ``RETRY`` cycles.
+       as valid is read again (see `Event writer`_).
    * - Register write and hardware update of the same register in one cycle
      - Hardware updates of status and interrupt bits win over a W1C write,
        so an interrupt raised in that cycle stays set. A hardware capture of
@@ -1435,7 +1442,8 @@ accepted. Each is 32 bits.
    * - ``PERF_TOTAL``
      - Cycles from the job's acceptance to its event handover.
    * - ``PERF_ISSUE``
-     - Cycles in which one vector was issued to the array.
+     - Cycles in which one vector was issued to the array, including the
+       vectors of a last odd row or column that pooling drops.
    * - ``PERF_STALL_WEIGHT``, ``PERF_STALL_INPUT``, ``PERF_STALL_CREDIT``
      - Cycles in which a layer has vectors left to issue and none is
        issued, charged to the first blocking cause in the order weight,

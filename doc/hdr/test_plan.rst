@@ -510,6 +510,67 @@ Performance
      - ``test_frames.test_wide_frame``
      - ``c_issue_streak``
 
+Quality targets
+---------------
+
+``make test`` measures the two quality targets. The static noisy scene runs
+on the model in ``model/test_hdr_quality.test_temporal_noise_gain`` and on
+the RTL in ``test_frames.test_static_scene_gain``, whose output frames must
+also equal the model's. The 18-bit scene runs on the model in
+``model/test_hdr_quality.test_linear_reconstruction_18_bits``, because the
+merged value is not seen at the ports. Both scenes use the black levels 64,
+60, 58 and 66 (R, Gr, Gb, B), ``SAT_LEVEL`` 4,000, ``DARK_LEVEL`` 72 and
+``SIGMA_K`` 0x20 (2.0). A raw sample is the scene's value in E0 codes,
+divided by the exposure ratio, with noise where given, rounded, plus the
+black level and clipped to 0 to 4,095.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - 
+     - Static noisy scene
+     - 18-bit scene as three exposures
+   * - Scene
+     - The model's natural scene (smooth shading, four flat patches, a
+       bright disc and a 5 % fine texture) with floor 60 and peak 2,500 E0
+       codes and seed 3. 48 x 24 on the RTL and 96 x 48 on the model, one
+       exposure, CFA RGGB.
+     - A radiance that rises log-evenly from 2 to 2^19 E0 codes along each
+       row, with the rows offset, 256 x 32, CFA GBRG. Three exposures with
+       ``E1_RATIO`` 0x1000 (16) and ``E2_RATIO`` 0x8000 (128). Some pixels
+       lie beyond the range of E1 (above 62,976) and some saturate in all
+       three exposures.
+   * - Noise
+     - A new exposure in every frame, with Poisson shot noise at 2
+       electrons per code and Gaussian read noise of 3 codes rms.
+     - None.
+   * - Frames
+     - Eight frames of the same scene, pushed back to back. Frame 0 has
+       ``REF_ENABLE`` clear. Frames 1 to 7 have it set, with REF at the
+       previous frame's OUT.
+     - One frame.
+   * - Curves
+     - Merge weight 256 up to 2,400, falling on a raised cosine to 0 at
+       3,700. Ghost threshold ``96 + 6 * sqrt(v_l)``. Tone ``4095 * ln(1 +
+       x / 16) / ln(1 + 2^20 / 16)``. Sigma equal to the tone curve's slope
+       times the noise ``sqrt(3^2 + x / 2)`` at the linear value x that maps
+       to c, at least 0.5 codes, with inverse sigma its reciprocal. Alpha 10
+       up to n = 384, rising linearly to 64 at n = 1,280.
+     - The same, except that the sigma curve is built for a read noise of 2
+       codes and 4 electrons per code. Neither it nor the tone curve
+       affects the measure.
+   * - Measure
+     - The clean frame is the model's ``cur`` of the scene exposed without
+       noise. With PSNR taken as ``10 * log10(4095^2 / e)``, where e is the
+       mean squared difference from the clean frame over every pixel, the
+       gain is the PSNR of the eighth frame's output minus that of its own
+       ``cur``. It must be at least 6 dB.
+     - The error of a pixel is ``|M - radiance| / radiance``, with M the
+       model's merged 20-bit value. Over every pixel in which at least one
+       exposure is below ``SAT_LEVEL``, the largest error must be at most
+       1 %.
+
 Points that cannot be hit
 -------------------------
 

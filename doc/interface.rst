@@ -1314,13 +1314,24 @@ live:
 1. The write completes with OKAY and ``STATUS.SOFT_RESET`` is set. The
    running job is torn down, no new job starts, and the memory port accepts
    no new request but finishes every burst that it has issued.
-2. Once no job runs and no AXI burst is outstanding or partly sent, a
-   four-cycle pulse resets every unit, including the registers. It starts
-   only when no register access is in progress. During the pulse the
-   AXI4-Lite ready signals are low and the memory port drives no valid.
+2. Once no job runs and no AXI burst is outstanding or partly sent, the
+   register port drains. It starts no new access, but it still takes the
+   write address or write data that completes a write whose other half it
+   has already taken. Every access in progress completes, and its response
+   must be taken. Then a four-cycle pulse resets every unit, including the
+   registers. During the pulse the AXI4-Lite ready signals are low and the
+   memory port drives no valid.
 3. After the pulse, every register has its reset value and the frame is
    closed. The opcode table, the threshold table and the scratchpad keep
    their contents.
+
+An access is in progress from the cycle in which the port takes its address
+or data until its response is taken. Accesses are handled as usual until the
+drain begins. An access that has not started by then is taken from the first
+cycle after the pulse, so it acts on the reset values. A write made while
+``STATUS.SOFT_RESET`` is set can therefore take effect before the pulse,
+which then undoes it, or after the pulse. Wait for ``STATUS.SOFT_RESET`` to
+clear before you reprogram the registers.
 
 Events that were waiting in the block, including the event of the job that
 was running, are lost. An event write that was already issued completes, so
@@ -1412,6 +1423,9 @@ Concurrent requests
      - The soft reset takes precedence.
    * - Soft reset while AXI bursts are outstanding
      - The bursts complete before the reset pulse (see `Soft reset`_).
+   * - Soft reset and a register access in progress
+     - The access completes before the reset pulse, including a write of
+       which only one half has been taken (see `Soft reset`_).
    * - ``CTRL.EVQ_RESTART`` and the stop of the event writer
      - A restart acts only on a stopped writer, so write it after you have
        read ``STATUS.EVQ_STOPPED`` set.

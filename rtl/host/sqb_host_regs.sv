@@ -161,8 +161,10 @@ module sqb_host_regs
   logic [31:0] last_error;
 
   // Accept address and data channels in either order
-  assign s_axil_awready = rst_n && !block && !aw_held;
-  assign s_axil_wready  = rst_n && !block && !w_held;
+  // While the soft reset drains the port, take only the missing half of a write that already
+  // holds its other half, so that the write completes before the pulse and nothing new starts.
+  assign s_axil_awready = rst_n && !aw_held && (!block || w_held);
+  assign s_axil_wready  = rst_n && !w_held && (!block || aw_held);
   assign s_axil_arready = rst_n && !block && !ar_held;
 
   always_ff @(posedge clk) begin

@@ -8,6 +8,9 @@ module sqb_host_chk
     input logic soft_reset,
 
     // Register port
+    input logic drain,
+    input logic aw_held,
+    input logic w_held,
     input logic s_axil_awready,
     input logic s_axil_wready,
     input logic s_axil_arready,
@@ -92,6 +95,12 @@ module sqb_host_chk
   a_ready_in_reset :
   assert property (@(posedge clk) !host_rst_n |-> !s_axil_awready && !s_axil_wready &&
                    !s_axil_arready);
+
+  // Check the soft reset drain takes only the missing half of a held write
+  a_drain_ready :
+  assert property (@(posedge clk) disable iff (!host_rst_n)
+      drain |-> (s_axil_awready == (w_held && !aw_held)) &&
+      (s_axil_wready == (aw_held && !w_held)) && !s_axil_arready);
 
   // Check responses hold until taken
   a_b_stable :

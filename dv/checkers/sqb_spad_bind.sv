@@ -6,6 +6,7 @@ bind sqb_spad sqb_spad_chk #(
     .clk               (clk),
     .rst_n             (rst_n),
     .flush             (flush),
+    .post_flush        (layer.flush),
     .idle              (layer.spad_idle),
     .issue_valid       (issue.valid),
     .issue_oy          (issue.cmd.oy),

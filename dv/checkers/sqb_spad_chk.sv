@@ -9,6 +9,7 @@ module sqb_spad_chk
     input logic clk,
     input logic rst_n,
     input logic flush,
+    input logic post_flush,
     input logic idle,
     input logic issue_valid,
     input logic [DIM_W-1:0] issue_oy,
@@ -129,8 +130,10 @@ module sqb_spad_chk
       (dst_enable != '0) |-> (dst_bank != src_bank) || ((dst_enable & gather_enable) == '0));
 
   // Check the destination handshake holds its request
+  // Skip the flush that post-processing sees, because it may withdraw a request that was never
+  // taken. The skid takes a request only on valid and ready, so none is half-written.
   a_dst_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || post_flush)
       dst_valid && !dst_ready |=> dst_valid && $stable(
       dst_request_enable
   ));

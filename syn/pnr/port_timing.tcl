@@ -33,7 +33,8 @@ set_output_delay -max [expr {0.30 * $clock_period}] -clock clk -reference_pin $r
 set_output_delay -min 20 -clock clk -reference_pin $reference $outputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports rst_n]
 
-# Repair as the clock tree step would, now that the ports are timed
-repair_timing_helper
+# Repair as the clock tree step would, now that the ports are timed. Lift the buffer cap, because
+# hold repair of units whose inputs feed registers almost directly stops at it.
+repair_timing_helper -max_buffer_percent 100
 detailed_placement
 check_placement -verbose

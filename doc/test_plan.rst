@@ -551,6 +551,59 @@ cycle in which the memory port stops taking new requests.
      - ``test_plan.soft_reset_in_state``
      - ``c_soft_reset_evq_full``
 
+A register write whose address and data are taken in different cycles can
+meet the drain that comes before the soft reset pulse. ``test_drain`` drives
+the register port pin by pin, so that it can offer each half of a write in a
+cycle of its choosing. On an idle block it offers the first half of an
+``INT_ENABLE`` write in the cycle after the soft reset's response and the
+other half 1, 2, 4 or 16 cycles later, address first and data first. On a
+running job it replays the soft reset from ``rst_n`` without memory stalls
+and with a read latency of one cycle, finds the first cycle of the pulse in a
+reference replay, and offers the first half from 4 cycles before that cycle
+to 1 cycle after it, with the other half 1, 2 or 5 cycles later, in both
+orders. Every write must complete within the driver's bound of 5,000 cycles,
+the pulse must follow with no register handshake during it, and
+``STATUS.SOFT_RESET`` must clear. ``INT_ENABLE`` must then hold its reset
+value if the write completed before the pulse and the written value if it
+was taken after it, and the next job is checked against the model.
+
+A teardown can withdraw a destination write that the scratchpad holds off.
+``test_flush`` runs a 64-channel CONV_PLANE8 k3 s1 layer followed by a
+CONV_BIN k3 s1 layer from 64 to 128 channels on a 40x30 frame, with a fixed
+memory latency of one cycle and no stalls. It takes layer 0's last channel
+group from the first luma read and ``PERF_LAYER[0]`` of a reference job,
+then ends the job in that group with an abort and with a soft reset at every
+cycle from 64 to 87 cycles into the group (24 points each), during the fetch
+of layer 1's first weight group, and with SLVERR on each of the six
+bursts of that weight group, which is read as the last group starts. The job
+must end with its job-aborted or job-error event, or with no event after a
+soft reset, and the next job must match the model. The sweep is kept short
+so that the entry runs in under three minutes. The run fails on any
+concurrent assertion of the bound checkers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 34 26
+
+   * - Feature
+     - Test
+     - Cover point
+   * - The drain takes the data that completes a write whose address it
+       has taken
+     - ``test_drain.split_write_after_soft_reset``,
+       ``test_drain.split_write_across_drain_end``
+     - ``c_soft_reset_drain_address_first``
+   * - The drain takes the address that completes a write whose data it
+       has taken
+     - ``test_drain.split_write_after_soft_reset``,
+       ``test_drain.split_write_across_drain_end``
+     - ``c_soft_reset_drain_data_first``
+   * - A teardown withdraws a destination write that the scratchpad holds
+       off
+     - ``test_flush.teardown_in_last_group``,
+       ``test_flush.weight_error_in_last_group``
+     - ``c_flush_dst_stalled``
+
 Resets
 ------
 

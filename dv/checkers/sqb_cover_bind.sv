@@ -132,6 +132,7 @@ bind sqb_post sqb_post_cov u_post_cov (
     .clk       (clk),
     .rst_n     (rst_n),
     .cfg       (layer.cfg),
+    .flush     (layer.flush),
     .sum_valid (sum.valid),
     .sum_tag   (sum.tag),
     .sum       (sum.sum),

@@ -70,6 +70,8 @@ module sqb_host_cov
   logic write_refused;
   logic written_wrap;
   logic written_first;
+  logic address_held;
+  logic data_held;
 
   assign host_rst_n = rst_n && !soft_reset;
   assign lane = producer[1:0];
@@ -142,6 +144,25 @@ module sqb_host_cov
         if (write_accept) begin
           after_fault <= 1'b0;
         end
+      end
+    end
+  end
+
+  // Follow the halves of a register write taken in different cycles
+  always_ff @(posedge clk) begin
+    if (!host_rst_n) begin
+      address_held <= 1'b0;
+      data_held <= 1'b0;
+    end else begin
+      if (s_axil_wvalid && s_axil_wready) begin
+        address_held <= 1'b0;
+      end else if (s_axil_awvalid && s_axil_awready) begin
+        address_held <= !data_held;
+      end
+      if (s_axil_awvalid && s_axil_awready) begin
+        data_held <= 1'b0;
+      end else if (s_axil_wvalid && s_axil_wready) begin
+        data_held <= !address_held;
       end
     end
   end
@@ -227,6 +248,14 @@ module sqb_host_cov
   cover property (@(posedge clk) disable iff (!host_rst_n) quiesce && !quiesce_q && stopped);
   c_soft_reset_evq_full :
   cover property (@(posedge clk) disable iff (!host_rst_n) quiesce && !quiesce_q && waiting_full);
+
+  // A split register write completed while the soft reset drains the port
+  c_soft_reset_drain_address_first :
+  cover property (@(posedge clk) disable iff (!host_rst_n)
+      quiesce && address_held && s_axil_wvalid && s_axil_wready);
+  c_soft_reset_drain_data_first :
+  cover property (@(posedge clk) disable iff (!host_rst_n)
+      quiesce && data_held && s_axil_awvalid && s_axil_awready);
 
   // Register access in the first cycle after the soft reset pulse
   c_axil_after_soft_reset :

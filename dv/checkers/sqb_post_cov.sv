@@ -6,6 +6,7 @@ module sqb_post_cov
     input logic clk,
     input logic rst_n,
     input layer_t cfg,
+    input logic flush,
     input logic sum_valid,
     input pix_tag_t sum_tag,
     input logic signed [LANES-1:0][ACC_W-1:0] sum,
@@ -92,6 +93,10 @@ module sqb_post_cov
   cover property (@(posedge clk) disable iff (!rst_n) cand_count == 11'(CAND_CAP));
   c_cand_trunc :
   cover property (@(posedge clk) disable iff (!rst_n) cand_trunc);
+
+  // A teardown withdraws a destination write that the scratchpad holds off
+  c_flush_dst_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) flush && dst_valid && !dst_ready);
 
   // Read-merge-write of a shared output word
   c_dst_merge :

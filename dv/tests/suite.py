@@ -134,6 +134,22 @@ SUITE = [
         "random_init": "sqb_top",
     },
     {
+        "name": "top_drain",
+        "tests": "dv/tests/top/test_drain.py",
+        "top": "sqb_top",
+        "filelists": DEFAULT,
+        "sources": CHECKERS,
+        "random_init": "sqb_top",
+    },
+    {
+        "name": "top_flush",
+        "tests": "dv/tests/top/test_flush.py",
+        "top": "sqb_top",
+        "filelists": DEFAULT,
+        "sources": CHECKERS,
+        "random_init": "sqb_top",
+    },
+    {
         "name": "top_gate",
         "tests": "dv/tests/top/test_gate.py",
         "top": "sqb_top",

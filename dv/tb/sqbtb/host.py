@@ -2,6 +2,8 @@
 
 import logging
 
+import cocotb
+from cocotb.triggers import Lock, RisingEdge
 from cocotbext.axi import AxiLiteMaster
 
 from . import regs
@@ -113,3 +115,84 @@ class Registers(AxilPort):
         counters["layer"] = [await self.read_addr(regs.PERF_LAYER_BASE + 4 * i)
                              for i in range(layers)]
         return counters
+
+
+class PinRegisters(Registers):
+    """Registers driven pin by pin, so that a write's address and data can be offered in cycles of
+    the test's choosing. Every handshake is sampled at the clock edge and kept with its cycle."""
+
+    def __init__(self, dut, limit=5000):
+        self.dut = dut
+        self.log = logging.getLogger("cocotb.tb.regs")
+        self.limit = limit
+        self.cycle = 0
+        self.handshakes = []
+        self.offers = {}
+        self.write_lock = Lock()
+        self.read_lock = Lock()
+        for name, value in (("s_axil_awprot", 0), ("s_axil_arprot", 0), ("s_axil_wstrb", 0xF),
+                            ("s_axil_awvalid", 0), ("s_axil_wvalid", 0), ("s_axil_arvalid", 0),
+                            ("s_axil_bready", 0), ("s_axil_rready", 0)):
+            getattr(dut, name).value = value
+        cocotb.start_soon(self._count())
+
+    async def _count(self):
+        clock_edge = RisingEdge(self.dut.clk)
+        while True:
+            await clock_edge
+            self.cycle += 1
+
+    def _high(self, name):
+        return str(getattr(self.dut, name).value) == "1"
+
+    async def _offer(self, channel, fields, delay):
+        """Offer one transfer after delay cycles and hold it until it is taken."""
+        dut = self.dut
+        for _ in range(delay):
+            await RisingEdge(dut.clk)
+        for name, value in fields.items():
+            getattr(dut, name).value = value
+        getattr(dut, f"s_axil_{channel}valid").value = 1
+        self.offers[channel] = self.cycle + 1
+        for _ in range(self.limit):
+            await RisingEdge(dut.clk)
+            if self._high(f"s_axil_{channel}ready"):
+                getattr(dut, f"s_axil_{channel}valid").value = 0
+                self.handshakes.append((channel, self.cycle))
+                return self.cycle
+        raise AssertionError(f"s_axil_{channel}ready stayed low for {self.limit} cycles")
+
+    async def _response(self, channel, fields):
+        """Take one response and return its fields."""
+        dut = self.dut
+        getattr(dut, f"s_axil_{channel}ready").value = 1
+        for _ in range(self.limit):
+            await RisingEdge(dut.clk)
+            if self._high(f"s_axil_{channel}valid"):
+                values = [int(getattr(dut, name).value) for name in fields]
+                getattr(dut, f"s_axil_{channel}ready").value = 0
+                self.handshakes.append((channel, self.cycle))
+                return values
+        raise AssertionError(f"no response on s_axil_{channel}valid for {self.limit} cycles")
+
+    async def write_split(self, address, value, address_delay=0, data_delay=0):
+        """Offer the address and the data of one write after their own delays, and return the
+        response with the cycles in which the address, the data and the response were taken."""
+        async with self.write_lock:
+            address_task = cocotb.start_soon(self._offer("aw", {"s_axil_awaddr": address}, address_delay))
+            data_task = cocotb.start_soon(self._offer("w", {"s_axil_wdata": value & 0xFFFFFFFF}, data_delay))
+            address_cycle = await address_task
+            data_cycle = await data_task
+            (resp,) = await self._response("b", ["s_axil_bresp"])
+            return resp, address_cycle, data_cycle, self.cycle
+
+    async def write_raw(self, address, value):
+        resp, *_ = await self.write_split(address, value)
+        return resp
+
+    async def read_raw(self, address):
+        async with self.read_lock:
+            response_task = cocotb.start_soon(self._response("r", ["s_axil_rdata", "s_axil_rresp"]))
+            await self._offer("ar", {"s_axil_araddr": address}, 0)
+            value, resp = await response_task
+            return value, resp

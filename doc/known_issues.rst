@@ -43,7 +43,7 @@ hang.
        no reset value and reads as x until you write it, so a layer must only
        use thresholds that you have written.
    * - Before layout, flops on paths from input ports miss hold by up to
-       15.7 ps in ``make synth`` (-2,812 ps in total).
+       15.7 ps in ``make synth`` (-2,814 ps in total).
      - Synthesis does not repair hold. Every unit's layout repairs it and
        meets hold at both corners (``make pnr``).
    * - The gate-level network test runs one small frame (24x16) on one seed,
@@ -96,17 +96,19 @@ hang.
        hold by up to 15.7 ps in ``make synth BLOCK=enc`` (-517 ps in total).
      - Synthesis does not repair hold. Every encoder layout repairs it and
        meets hold at both corners (``make pnr``).
-   * - Two encoder layouts miss setup at the slow corner: the window by
-       53.3 ps (``make pnr PNR_UNIT=enc_window``) and the DMA by 34.8 ps
-       (``make pnr PNR_UNIT=enc_dma``), both on input paths from the frame
-       settings. The encoder block is not released on this RTL.
-     - The two units' registers see up to 334 ps (DMA) and 521 ps (window) of
-       clock tree against the 100 ps of the port clock, so hold repair padded
-       these input paths with up to 22 buffers. Their register-to-register
-       paths meet. Each layout was run twice; the DMA met (+112.7 ps) on its
-       RTL before the last change to the DMA error responses. A port clock
-       latency of their own in the units' floorplan files, as the
-       scratchpad has, was not tried.
+   * - The paths between two units are timed only in ``make synth``, flat
+       and without a clock tree, and not in any layout.
+     - Each unit's layout gives each side of such a path 70 % of the period
+       against its own registers, so the two budgets do not add up. The
+       blocks are laid out unit by unit, and no layout of a whole block
+       has been run.
+   * - A unit's ports are timed against one register at the median clock
+       insertion delay of the unit, while a neighbour's register at
+       integration can sit anywhere on its tree (314 to 634 ps at the slow
+       corner in the scratchpad, 165 to 515 ps in the encoder window).
+     - A path between units can then see up to about half its tree's spread
+       more or less skew than its layout gave it. Only a layout of the whole
+       block would time these paths with their real clock arrivals.
    * - Each encoder reference window bank (108 x 128 bits) takes a whole
        256x256 macro, 33,500 um2 for the 12 banks.
      - The one-port RAM wrapper maps every RAM of 65 to 256 words and more

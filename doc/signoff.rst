@@ -1,10 +1,11 @@
 BNN block sign-off
 ==================
 
-This page gives the sign-off figures of the BNN block on the RTL of its
-newest release (1.0.1, commit ``acb0162``), with the make target that
-measured each one. The targets
-and the results that a user of the block needs stand in the README.
+This page gives the sign-off figures of the BNN block, with the make target
+that measured each one and the commit it ran on. The current RTL is that of
+release 1.0.1 (commit ``acb0162``) with one change, in the register port
+during a soft reset drain. The targets and the results that a user of the
+block needs stand in the README.
 
 Checks
 ------
@@ -50,9 +51,9 @@ Synthesis
 ---------
 
 Synthesis of the default build (``make synth BLOCK=bnn``, commit
-``debf4cd``) gives 142,972 cells and 187,347 um2, with 34 macros of 2048x39,
+``088a598``) gives 143,723 cells and 187,404 um2, with 34 macros of 2048x39,
 33 of 64x256 and 7 register files of 64x64. Every unit meets 2,222 ps with
-wires estimated from the area, with a worst slack of +138.9 ps, and +443.6 ps
+wires estimated from the area, with a worst slack of +138.4 ps, and +443.6 ps
 without wires. Before layout, flops on paths from input ports miss hold by
 up to 15.7 ps, which every unit's layout repairs.
 
@@ -62,33 +63,35 @@ Layout
 The block is past 40,000 cells, so it is laid out unit by unit behind
 flat-port wrappers (``syn/sqb_<unit>_flat.sv``), from one config
 (``syn/pnr/config.mk``, with a floorplan per unit in ``syn/pnr/units``) and
-one constraints file (``syn/sqb_top.sdc``). Unit ports are timed against a
-virtual clock that stands for the registers of the neighbouring units. Its
-latency is 100 ps, the least insertion delay of the small units, and 320 ps
-for the scratchpad, whose clock tree is far deeper, set in its floorplan
-file. The scratchpad's floorplan file also repairs hold once more after
-detailed routing (``ROUTED_HOLD_MARGIN``, 10 ps, run by
-``syn/pnr/routed_hold.tcl``) on extracted wires, because routing leaves its
-registers' tree at the fast corner shallower than the repair after global
-routing saw.
+one constraints file (``syn/sqb_top.sdc``). Until the clock tree is built,
+unit ports are timed against a virtual clock with the core clock's ideal
+latency, which stands for the registers of the neighbouring units. After the
+clock tree step, ``syn/pnr/port_timing.tcl`` times every port against the
+clock pin of the unit's register at the median insertion delay, and the
+repair of that step runs then. At integration the neighbours' registers sit
+on a tree balanced to the unit's own, so at each corner the ports see the
+latency that the unit's registers see. Each side of a path between two units
+may take 70 % of the period, so the two budgets do not add up, and the paths
+between units are timed whole only by ``make synth``, without a clock tree.
 
 =================  ========  ======  ==========  ================  ================  ===========
 Unit               Cells     Macros  Nets        Slow setup /      Fast setup /      Routed
                                      routed      hold (ps)         hold (ps)         netlist
 =================  ========  ======  ==========  ================  ================  ===========
-host port          31,961    2       27,971      +471.2 / +60.7    +663.9 / +12.5    proved, 52 s
-sequencer          13,895    0       13,650      +643.8 / +29.2    +752.8 / +9.9     proved, 9 s
-DMA                14,344    0       14,788      +652.1 / +36.9    +747.9 / +7.9     proved, 8 s
-weight buffer      54,508    32      42,874      +115.7 / +75.0    +534.4 / +13.1    proved, 28 s
-scratchpad         107,056   34      88,288      +166.4 / +29.8    +775.2 / +13.4    proved, 40 s
-array              80,392    0       86,675      +681.0 / +70.7    +781.2 / +15.1    proved, 102 s
-post-processing    36,441    6       32,803      +228.4 / +46.9    +668.1 / +13.8    proved, 64 s
+host port          28,830    2       24,919      +544.0 / +63.3    +690.6 / +15.1    proved, 8 s
+sequencer          13,562    0       13,317      +630.2 / +71.6    +739.2 / +17.1    proved, 3 s
+DMA                13,950    0       14,394      +656.5 / +70.8    +748.6 / +17.1    proved, 2 s
+weight buffer      51,378    32      39,744      +701.9 / +61.0    +769.5 / +11.8    proved, 6 s
+scratchpad         93,098    34      74,227      +199.5 / +42.6    +963.7 / +13.5    proved, 19 s
+array              71,995    0       78,278      +667.5 / +67.8    +774.5 / +15.4    proved, 21 s
+post-processing    33,358    6       29,720      +331.3 / +53.5    +713.3 / +14.9    proved, 7 s
 =================  ========  ======  ==========  ================  ================  ===========
 
-The host port and the scratchpad were laid out again on the RTL of 1.0.1,
-and the other units keep their layouts of 1.0, because their sources did not
-change. Every layout routes every net with no router DRC violation. The figures come
-from ``make pnr PNR_UNIT=<unit>`` and the proofs from
+Every unit was laid out again on commit ``2f06fe4`` or ``088a598``, whose
+RTL is the same, with the port timing above. Every layout routes every net
+with no router DRC violation and meets setup and hold at both corners. The
+figures come from ``make pnr PNR_UNIT=<unit>`` and the proofs from
 ``make equiv PNR_UNIT=<unit>``, which prove each routed netlist equal to its
 RTL with x values free. ``tools/logs/pnr_<unit>.txt`` keeps an excerpt of
-each run with the commit it ran on.
+each run with the commit it ran on, and the registers' clock insertion delay
+at each corner.

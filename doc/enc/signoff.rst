@@ -74,8 +74,9 @@ thirteen units of ``sqb_enc_top``. Each has a flat-port wrapper
 ``make pnr PNR_UNIT=enc_<unit>`` and prove it with
 ``make equiv PNR_UNIT=enc_<unit>``. An encoder unit takes the encoder file
 list (``rtl/sqb_enc_default.f``) without its top, and synthesis keeps what
-the wrapper instantiates. Ports are timed against the virtual clock at
-100 ps of latency.
+the wrapper instantiates. Ports are timed against a register of the layout
+once its clock tree is built, as the BNN block sign-off describes under
+Layout.
 
 Layouts
 ~~~~~~~
@@ -135,39 +136,26 @@ that macro. The 12 banks take 33,500 um2 of macro area.
 Results
 ~~~~~~~
 
-The layouts of ``enc_host``, ``enc_dma`` and ``enc_coder`` ran on the RTL of
-commit ``67a0962``. ``enc_intra`` ran on ``8c83f1e``, ``enc_decide`` on
-``9f3726e``, and ``enc_tq`` and ``enc_window`` on ``53e332c``, and the
-sources of these four units are the same at ``67a0962``.
+Every layout ran on commit ``088a598`` or ``2f06fe4``, whose encoder sources
+are those of commit ``67a0962``.
 
 ==========  =========  ===============  =======  ======  ===========  ======================  ======================
 Layout      Die (um)   Cell area (um2)  Cells    Macros  Nets routed  Slow setup / hold (ps)  Fast setup / hold (ps)
 ==========  =========  ===============  =======  ======  ===========  ======================  ======================
-enc_host    100 x 100  2,696            22,215   0       21,591       +285.1 / +35.3          +676.9 / +8.9
-enc_dma     150 x 150  5,689            24,392   14      23,298       -34.8 / +41.5           +577.5 / +18.2
-enc_window  280 x 280  42,526           75,819   12      77,188       -53.3 / +64.5           +453.5 / +10.6
-enc_intra   140 x 140  8,455            25,164   2       25,254       +670.1 / +32.2          +755.3 / +10.4
-enc_decide  210 x 210  16,500           141,255  0       139,890      +154.8 / +50.3          +532.7 / +17.0
-enc_tq      180 x 180  10,650           74,187   6       78,165       +524.5 / +75.4          +702.8 / +7.0
-enc_coder   130 x 130  4,752            25,146   9       23,450       +249.7 / +43.3          +615.1 / +14.6
+enc_host    100 x 100  2,686            22,051   0       21,427       +207.4 / +55.3          +671.7 / +14.7
+enc_dma     150 x 150  5,133            18,303   14      17,209       +142.4 / +41.9          +678.5 / +17.4
+enc_window  280 x 280  41,900           68,490   12      69,870       +84.9 / +28.7           +476.8 / +11.7
+enc_intra   140 x 140  8,222            22,486   2       22,576       +658.4 / +31.7          +749.4 / +12.6
+enc_decide  210 x 210  14,607           118,230  0       116,891      +181.4 / +54.2          +603.5 / +16.6
+enc_tq      180 x 180  10,426           71,209   6       75,187       +568.3 / +68.9          +707.6 / +2.7
+enc_coder   130 x 130  4,598            23,265   9       21,569       +256.7 / +41.3          +638.7 / +11.1
 ==========  =========  ===============  =======  ======  ===========  ======================  ======================
 
-Every layout routes every net with no router DRC violation. Five of the
-seven meet setup and hold at both corners. The window and the DMA miss setup
-at the slow corner, both on input paths from the frame settings
-(``frame_cfg``) that hold repair padded. The DMA misses by 34.8 ps at the
-source fetcher's address register, and met (+112.7 ps) on its RTL before the
-last change to the error responses of the two DMA units. The window misses
-by 53.3 ps on two ends, at ``stride10`` in ``sqb_enc_refwin``. Its registers see 166 to 521 ps of clock
-tree at the slow corner and 101 to 296 ps at the fast corner, far more than
-the 100 ps of the port clock, so hold repair put 22 buffers on the worst of
-these input paths, and about 22,000 hold buffers in all. Its register-to-register paths
-meet with 71.8 ps to spare. A ``PORT_CLOCK_LATENCY`` in the floorplan files of
-the two units, as the scratchpad has, should remove that padding, but was
-not tried. The
-run before commit ``e4b4584`` missed by 58.5 ps, from ``stride10`` through
-the window top subtract to ``top_luma``, which that commit moved to a stage
-of its own.
+Every layout routes every net with no router DRC violation and meets setup
+and hold at both corners. The worst slow-corner setup path of ``enc_window``
+runs from the input ``fetch_win_pos`` to the output ``fetch_win_present``,
+through the window, and keeps 84.9 ps of the 40 % of the period that the two
+port budgets leave it.
 
 The figures come from ``make pnr PNR_UNIT=enc_<unit>``, and
 ``tools/logs/pnr_enc_<unit>.txt`` keeps an excerpt of each run.
@@ -187,11 +175,11 @@ shows that no x reaches a compared register or output.
 ===========  ==========================  ==========
 Layout       Result                      Proof time
 ===========  ==========================  ==========
-enc_host     equivalent, x values free   6 s
-enc_dma      equivalent, x values free   6 s
-enc_window   equivalent, x values free   75 s
-enc_intra    equivalent, x values free   58 s
-enc_decide   equivalent, x values free   94 s
-enc_tq       equivalent, no x            59 s
-enc_coder    equivalent, x values free   12 s
+enc_host     equivalent, x values free   7 s
+enc_dma      equivalent, x values free   13 s
+enc_window   equivalent, x values free   41 s
+enc_intra    equivalent, x values free   19 s
+enc_decide   equivalent, x values free   54 s
+enc_tq       equivalent, no x            26 s
+enc_coder    equivalent, x values free   17 s
 ===========  ==========================  ==========

@@ -60,25 +60,27 @@ frame control is small and the three pass the queue, the status, the curve
 table and the running frame among themselves. The tone curve, also small,
 goes with the merge in ``hdr_merge``, and the read and write DMA share
 ``hdr_dma``, as their file list does. The window, the denoise and the
-statistics are laid out alone. Ports are timed against the virtual clock at
-100 ps of latency.
+statistics are laid out alone. Ports are timed against a register of the
+layout once its clock tree is built, as the BNN block sign-off describes
+under Layout.
 
 =============  ==========  ========  ======  ======  ==========  ================  ================  ===========
 Layout         Die (um)    Cell      Cells   Macros  Nets        Slow setup /      Fast setup /      Routed
                            area                      routed      hold (ps)         hold (ps)         netlist
                            (um2)
 =============  ==========  ========  ======  ======  ==========  ================  ================  ===========
-hdr_host       130 x 130   5,758     49,552  0       47,721      +553.5 / +50.0    +697.5 / +8.7     proved, 74 s
-hdr_merge      100 x 100   2,227     17,567  0       18,686      +613.9 / +43.3    +1,028.9 / +2.5   proved, 38 s
-hdr_window     180 x 180   12,682    14,777  4       12,756      +719.5 / +33.6    +1,081.9 / +3.8   proved, 9 s
-hdr_denoise    110 x 110   1,954     15,972  0       16,598      +602.1 / +40.1    +1,026.2 / +8.3   proved, 18 s
-hdr_stats      90 x 90     1,773     14,794  0       13,770      +522.4 / +38.2    +971.6 / +10.5    proved, 14 s
-hdr_dma        140 x 140   5,603     29,057  11      27,354      +507.6 / +47.8    +694.5 / +14.9    proved, 20 s
+hdr_host       130 x 130   5,722     49,088  0       47,257      +540.2 / +64.8    +691.5 / +8.3     proved, 15 s
+hdr_merge      100 x 100   2,206     17,324  0       18,443      +558.0 / +64.4    +1,045.1 / +6.3   proved, 8 s
+hdr_window     180 x 180   12,682    14,766  4       12,745      +665.7 / +77.0    +1,097.1 / +5.4   proved, 3 s
+hdr_denoise    110 x 110   1,932     15,697  0       16,323      +601.0 / +70.4    +1,089.7 / +9.9   proved, 8 s
+hdr_stats      90 x 90     1,767     14,731  0       13,707      +482.2 / +79.4    +993.2 / +18.5    proved, 3 s
+hdr_dma        140 x 140   5,354     25,836  11      24,133      +483.7 / +69.1    +714.4 / +13.3    proved, 5 s
 =============  ==========  ========  ======  ======  ==========  ================  ================  ===========
 
-``hdr_host`` was laid out again on the RTL of 1.0.1, and the other layouts
-are those of 1.0, because their sources did not change. Every layout routes
-every net with no router DRC violation. The figures come
+Each layout was run again on commit ``088a598`` or ``2f06fe4``, whose
+HDR sources are those of release 1.0.1, with the port timing of the BNN
+block sign-off. Every layout routes every net with no router DRC violation
+and meets setup and hold at both corners. The figures come
 from ``make pnr PNR_UNIT=hdr_<unit>`` and the proofs from
 ``make equiv PNR_UNIT=hdr_<unit>``, each against the RTL that
 ``tools/logs/pnr_hdr_<unit>.txt`` names. The proofs take x values of the

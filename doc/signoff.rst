@@ -30,8 +30,7 @@ Mutants, 30 one-line faults       29 killed, 1 proved equivalent (m26), none    
 Synthesized netlist from X        control outputs known after reset; two         ``make gate BLOCK=bnn``
                                   register and job-ring tests and a three-layer
                                   network (24x16 frame) pass against the model,
-                                  on the RTL of release 1.0. Not run again on
-                                  1.0.1
+                                  on the current RTL (commit ``088a598``)
 ================================  =============================================  ======================
 
 The mutant table (``dv/mutants/mutants.tsv``) holds 30 rows. Row m12 left it

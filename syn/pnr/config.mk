@@ -54,7 +54,7 @@ export PLACE_DENSITY ?= 0.55
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(DESIGN_DIR)/port_timing.tcl
 
-# Repair hold once more after global route, past the first pass's buffer budget
+# Repair hold once more after global route, past the buffer cap of the flow's own pass
 export POST_GLOBAL_ROUTE_TCL = $(DESIGN_DIR)/hold_repair.tcl
 
 # Report each corner and the wiring at the end

@@ -148,6 +148,17 @@ SUITE = [
         "filelists": DEFAULT,
         "sources": CHECKERS,
         "random_init": "sqb_top",
+        "env": [r"COCOTB_TEST_FILTER=\.(teardown|weight_error)_in_last_group"],
+    },
+    # The held weight error sweep runs on its own, so that each entry stays under four minutes
+    {
+        "name": "top_flush_delayed",
+        "tests": "dv/tests/top/test_flush.py",
+        "top": "sqb_top",
+        "filelists": DEFAULT,
+        "sources": CHECKERS,
+        "random_init": "sqb_top",
+        "env": ["COCOTB_TEST_FILTER=delayed_weight_error_in_last_group"],
     },
     {
         "name": "top_gate",

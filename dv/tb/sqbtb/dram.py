@@ -15,7 +15,8 @@ from .regs import Resp
 
 @dataclass
 class ErrorRange:
-    """Addresses [low, high) answer with resp on reads or writes."""
+    """Addresses [low, high) answer with resp on reads or writes. A read burst that the range hits
+    is answered delay cycles later than the read latency, and so are the bursts behind it."""
     low: int
     high: int
     resp: Resp
@@ -23,6 +24,7 @@ class ErrorRange:
     writes: bool = False
     remaining: int = -1
     hits: int = 0
+    delay: int = 0
 
     def covers(self, address, length):
         return address < self.high and address + length > self.low
@@ -34,6 +36,8 @@ class Burst:
     beats: int
     cycle: int
     resp: int = 0
+    delay: int = 0
+    answered: int = -1
     data: list = field(default_factory=list)
     strobes: list = field(default_factory=list)
 
@@ -44,7 +48,7 @@ def random_pauses(rng, probability):
 
 
 class DramRead(AxiRamRead):
-    """Read side: bursts are accepted at once and answered after a fixed latency."""
+    """Read side: bursts are accepted at once and answered in order after a fixed latency."""
 
     def __init__(self, bus, clock, reset, dram, mem):
         self.dram = dram
@@ -70,9 +74,10 @@ class DramRead(AxiRamRead):
             beats = int(ar.arlen) + 1
             self.dram.check_burst("read", address, beats, int(ar.arsize), int(ar.arburst))
             burst = Burst(address, beats, self.dram.cycle)
-            burst.resp = self.dram.error_for(address, beats * 16, read=True)
+            burst.resp, burst.delay = self.dram.error_for(address, beats * 16, read=True)
             self.dram.reads.append(burst)
-            self.pending.append((self.dram.cycle + self.dram.read_latency, int(ar.arid), burst))
+            due = self.dram.cycle + self.dram.read_latency + burst.delay
+            self.pending.append((due, int(ar.arid), burst))
             self.pending_event.set()
 
     async def _deliver(self):
@@ -84,6 +89,7 @@ class DramRead(AxiRamRead):
             due, arid, burst = self.pending.popleft()
             while self.dram.cycle < due:
                 await clock_edge
+            burst.answered = self.dram.cycle
             for beat in range(burst.beats):
                 address = burst.address + 16 * beat
                 r = self.r_channel._transaction_obj()
@@ -114,7 +120,7 @@ class DramWrite(AxiRamWrite):
                 burst.strobes.append(int(w.wstrb))
                 if int(w.wlast) != (beat == beats - 1):
                     self.dram.violation(f"wlast {int(w.wlast)} on beat {beat} of {beats} at 0x{address:08x}")
-            burst.resp = self.dram.error_for(address, beats * 16, read=False)
+            burst.resp = self.dram.error_for(address, beats * 16, read=False)[0]
             for watcher in self.dram.write_watchers:
                 watcher(burst)
             if burst.resp == Resp.OKAY:
@@ -166,8 +172,8 @@ class Dram(AxiRam):
 
     # Error injection
 
-    def inject(self, low, high, resp, reads=True, writes=False, count=-1):
-        rule = ErrorRange(low, high, Resp(resp), reads, writes, count)
+    def inject(self, low, high, resp, reads=True, writes=False, count=-1, delay=0):
+        rule = ErrorRange(low, high, Resp(resp), reads, writes, count, delay=delay)
         self.errors.append(rule)
         return rule
 
@@ -175,6 +181,7 @@ class Dram(AxiRam):
         self.errors.clear()
 
     def error_for(self, address, length, read):
+        """Response and extra read delay of a burst, from the first rule that it hits."""
         for rule in self.errors:
             if rule.remaining == 0 or not rule.covers(address, length):
                 continue
@@ -182,8 +189,8 @@ class Dram(AxiRam):
                 rule.hits += 1
                 if rule.remaining > 0:
                     rule.remaining -= 1
-                return rule.resp
-        return Resp.OKAY
+                return rule.resp, rule.delay if read else 0
+        return Resp.OKAY, 0
 
     # Protocol checks
 

@@ -22,15 +22,16 @@ NEXT_SIZE = (8, 4)
 LAYERS = [Layer(CONV_PLANE8, k=3, s=1, cout=64), Layer(CONV_BIN, k=3, s=1, cin=64, cout=128)]
 GROUPS = 4
 
-# Cycles into layer 0's last channel group at which the abort and soft reset land. Step every cycle
-# over part of the fetch of layer 1's first weight group, because the teardown meets a stalled
-# destination write at only a few of those cycles.
+# Cycles into layer 0's last channel group at which the abort, the soft reset and the held weight
+# error land. Step every cycle over part of the fetch of layer 1's first weight group, because the
+# teardown meets a stalled destination write at only a few of those cycles.
 SWEEP = range(64, 88)
 BURST_BYTES = 256
+READ_LATENCY = 1
 
 
 async def setup(dut, seed):
-    tb = Testbench(dut, seed=seed, read_latency=1, r_stall=0.0, b_stall=0.0)
+    tb = Testbench(dut, seed=seed, read_latency=READ_LATENCY, r_stall=0.0, b_stall=0.0)
     await tb.start(watchdog=4_000_000)
     runner = Runner(tb, model_build())
     rng = np.random.default_rng(seed)
@@ -43,7 +44,8 @@ async def setup(dut, seed):
 async def measure_last_group(tb, runner, frame):
     """Find the cycles, from the JOB_PROD write, over which layer 0 runs its last channel group.
     Layer 0 starts with its first luma read, its duration is PERF_LAYER[0], and its channel
-    groups take equal times. The job is aborted once layer 0 has completed."""
+    groups take equal times. The job is aborted once layer 0 has completed. The read log keeps the
+    job's bursts, and the cycle of the JOB_PROD write is returned to place them."""
     tb.dram.reads.clear()
     job = await runner.submit_abnormal(runner.descriptor(WIDTH, HEIGHT), frame)
     posted = tb.dram.cycle
@@ -57,12 +59,20 @@ async def measure_last_group(tb, runner, frame):
     start = first + duration - length
     tb.log.info("layer 0 runs from %d to %d cycles after JOB_PROD, its last group from %d",
                 first, first + duration, start)
-    return start, length
+    return start, length, posted
 
 
 async def next_job(tb, runner, rng):
     width, height = NEXT_SIZE
     await run_jobs(tb, runner, [(runner.descriptor(width, height), gen.random_frame(rng, height, width))])
+
+
+async def wait_halted(tb):
+    waited = 0
+    while not (await tb.regs.status())["HALTED"]:
+        await tb.cycles(8)
+        waited += 8
+        assert waited < 20000, "the block did not halt after the weight read error"
 
 
 async def restart(tb, runner):
@@ -79,7 +89,7 @@ async def teardown_in_last_group(dut, request):
     """Abort or soft reset at points over the last channel group of a 64-channel plane layer that a
     3x3 binary layer follows: the job ends as the specification gives and the next job is correct."""
     tb, runner, rng, network, frame = await setup(dut, seed=111)
-    start, length = await measure_last_group(tb, runner, frame)
+    start, length, _ = await measure_last_group(tb, runner, frame)
     for offset in SWEEP:
         delay = start + offset
         tb.log.info("%s %d cycles after JOB_PROD, %d into the last group", request, delay, offset)
@@ -109,7 +119,7 @@ async def weight_error_in_last_group(dut):
     """SLVERR on each burst of layer 1's first weight group, which is read during layer 0's last
     channel group: a job-error event, a halt, and a correct job after the halt is cleared."""
     tb, runner, rng, network, frame = await setup(dut, seed=112)
-    start, length = await measure_last_group(tb, runner, frame)
+    start, length, _ = await measure_last_group(tb, runner, frame)
     low = group_address(runner.build, network, 1, 0)
     high = group_address(runner.build, network, 1, 1)
     bursts = len(tb.dram.reads_in(low, high))
@@ -134,11 +144,50 @@ async def weight_error_in_last_group(dut):
         tb.dram.clear_errors()
 
         # Clear the halt and run the next job
-        waited = 0
-        while not (await tb.regs.status())["HALTED"]:
-            await tb.cycles(8)
-            waited += 8
-            assert waited < 20000, "the block did not halt after the weight read error"
+        await wait_halted(tb)
+        await tb.regs.abort()
+        await next_job(tb, runner, rng)
+    tb.check_axi()
+
+
+@cocotb.test()
+async def delayed_weight_error_in_last_group(dut):
+    """SLVERR on the first burst of layer 1's first weight group, held back so that it arrives at
+    each cycle of the abort sweep: a job-error event, a halt, and a correct job after the halt is
+    cleared."""
+    tb, runner, rng, network, frame = await setup(dut, seed=113)
+    start, length, posted = await measure_last_group(tb, runner, frame)
+    low = group_address(runner.build, network, 1, 0)
+    high = group_address(runner.build, network, 1, 1)
+    first = tb.dram.reads_in(low, low + BURST_BYTES)[0]
+    issued = first.cycle - posted
+    tb.log.info("layer 1 group 0 is first read %d cycles into the last group", issued - start)
+
+    # Check that only layer 1's weights wait behind the held burst
+    # The port uses one read ID, so every burst issued after the held one is answered after it. A
+    # luma read among them would stall layer 0 and move the destination writes that the sweep aims at.
+    held = [burst for burst in tb.dram.reads
+            if first.cycle < burst.cycle <= posted + start + SWEEP[-1] and not low <= burst.address < high]
+    assert not held, f"a read at 0x{held[0].address:08x} would wait behind the held burst"
+
+    for offset in SWEEP:
+        delay = start + offset - issued - READ_LATENCY
+        tb.log.info("SLVERR on the weight burst at 0x%08x, held %d cycles to arrive %d into the last group",
+                    low, delay, offset)
+        rule = tb.dram.inject(low, low + 16, Resp.SLVERR, count=1, delay=delay)
+        tb.dram.reads.clear()
+        job = await runner.submit_abnormal(runner.descriptor(WIDTH, HEIGHT), frame)
+        posted = tb.dram.cycle
+        await runner.finish_abnormal(job, EventType.JOB_ERROR, source=ErrorSource.WEIGHT_READ,
+                                     resp=Resp.SLVERR)
+        assert rule.hits == 1, f"the error range was hit {rule.hits} times"
+        (failed,) = [burst for burst in tb.dram.reads if burst.resp != Resp.OKAY]
+        arrived = failed.answered - posted - start
+        assert arrived == offset, f"the error arrived {arrived} cycles into the last group, not {offset}"
+        tb.dram.clear_errors()
+
+        # Clear the halt and run the next job
+        await wait_halted(tb)
         await tb.regs.abort()
         await next_job(tb, runner, rng)
     tb.check_axi()

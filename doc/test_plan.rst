@@ -575,11 +575,26 @@ group from the first luma read and ``PERF_LAYER[0]`` of a reference job,
 then ends the job in that group with an abort and with a soft reset at every
 cycle from 64 to 87 cycles into the group (24 points each), during the fetch
 of layer 1's first weight group, and with SLVERR on each of the six
-bursts of that weight group, which is read as the last group starts. The job
-must end with its job-aborted or job-error event, or with no event after a
-soft reset, and the next job must match the model. The sweep is kept short
-so that the entry runs in under three minutes. The run fails on any
-concurrent assertion of the bound checkers.
+bursts of that weight group, which is read as the last group starts.
+
+With a latency of one cycle these six error responses all arrive within a
+few cycles of the group's start, well before the window in which the
+destination write can stall. ``delayed_weight_error_in_last_group``
+therefore answers SLVERR on the first burst of that weight group and holds
+its response back in the memory model, so that its first beat arrives at
+every cycle from 64 to 87 cycles into the group (24 points). The memory port
+uses one read ID, so the other five bursts of the group wait behind the held
+one. The test fails if any other read is issued between the held burst and
+the last point, because a luma read held there would stall layer 0 and move
+the writes that the sweep aims at. It also fails if the first beat arrives
+in a cycle other than the intended one.
+
+Every job must end with its job-aborted or job-error event, or with no event
+after a soft reset, and the next job must match the model. After a weight
+read error the block must halt, and the next job runs after the halt is
+cleared. The run fails on any concurrent assertion of the bound checkers.
+The held error sweep runs as its own suite entry (``top_flush_delayed``), so
+that each entry runs in under four minutes.
 
 .. list-table::
    :header-rows: 1
@@ -601,7 +616,7 @@ concurrent assertion of the bound checkers.
    * - A teardown withdraws a destination write that the scratchpad holds
        off
      - ``test_flush.teardown_in_last_group``,
-       ``test_flush.weight_error_in_last_group``
+       ``test_flush.delayed_weight_error_in_last_group``
      - ``c_flush_dst_stalled``
 
 Resets

@@ -96,6 +96,13 @@ hang.
        hold by up to 15.7 ps in ``make synth BLOCK=enc`` (-517 ps in total).
      - Synthesis does not repair hold. Every encoder layout repairs it and
        meets hold at both corners (``make pnr``).
+   * - The held weight read error of ``top_flush_delayed`` meets a
+       destination write that the scratchpad holds off at one of its 24
+       points (78 cycles into the last channel group).
+     - The case checks the event, the halt and the next job, but not that
+       it meets the stall. A timing change could move the stall out of the
+       sweep, and ``make coverage`` would not notice, because the abort and
+       soft reset sweeps also hit ``c_flush_dst_stalled``.
    * - The paths between two units are timed only in ``make synth``, flat
        and without a clock tree, and not in any layout.
      - Each unit's layout gives each side of such a path 70 % of the period

@@ -18,8 +18,9 @@ Elaboration                       no latch, loop, undriven or multiply driven   
                                   net in the default build
 Line and branch coverage          100.0 % of lines (2,607 of 2,607), 99.97 %     ``make coverage
                                   of branches (3,151 of 3,152), 13 points        BLOCK=bnn``
-                                  excluded with reasons, 126 of 126 plan
-                                  points hit and 1 listed as unreachable
+                                  excluded with reasons, 129 of 129 plan
+                                  points hit and 1 listed as unreachable,
+                                  on commit ``55cc289``
 Proofs                            no layer reads a bank being written and the    ``make formal
                                   event queue never overwrites a valid entry,    BLOCK=bnn``
                                   both without a depth bound; clean job start

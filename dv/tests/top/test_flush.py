@@ -75,6 +75,27 @@ async def wait_halted(tb):
         assert waited < 20000, "the block did not halt after the weight read error"
 
 
+async def weight_error_job(tb, runner, frame, rule):
+    """Run one job into the weight read error of rule, and return the failing burst and the cycle
+    of the job's post."""
+    tb.dram.reads.clear()
+    job = await runner.submit_abnormal(runner.descriptor(WIDTH, HEIGHT), frame)
+    posted = tb.dram.cycle
+    await runner.finish_abnormal(job, EventType.JOB_ERROR, source=ErrorSource.WEIGHT_READ,
+                                 resp=Resp.SLVERR)
+    assert rule.hits == 1, f"the error range was hit {rule.hits} times"
+    (failed,) = [burst for burst in tb.dram.reads if burst.resp != Resp.OKAY]
+    return failed, posted
+
+
+async def clear_halt(tb, runner, rng):
+    """Clear the halt that a weight read error left, and run the next job."""
+    tb.dram.clear_errors()
+    await wait_halted(tb)
+    await tb.regs.abort()
+    await next_job(tb, runner, rng)
+
+
 async def restart(tb, runner):
     """Reprogram the registers after a soft reset."""
     tb.jobs.producer = 0
@@ -129,24 +150,13 @@ async def weight_error_in_last_group(dut):
     for address in range(low, high, BURST_BYTES):
         tb.log.info("SLVERR on the weight burst at 0x%08x", address)
         rule = tb.dram.inject(address, address + 16, Resp.SLVERR, count=1)
-        tb.dram.reads.clear()
-        job = await runner.submit_abnormal(runner.descriptor(WIDTH, HEIGHT), frame)
-        posted = tb.dram.cycle
-        await runner.finish_abnormal(job, EventType.JOB_ERROR, source=ErrorSource.WEIGHT_READ,
-                                     resp=Resp.SLVERR)
-        assert rule.hits == 1, f"the error range was hit {rule.hits} times"
-        (failed,) = [burst for burst in tb.dram.reads if burst.resp != Resp.OKAY]
+        failed, posted = await weight_error_job(tb, runner, frame, rule)
         into = failed.cycle - posted - start
         tb.log.info("the failing burst was issued %d cycles into the last group", into)
 
         # Allow a margin before the group start, which comes from equal group times
         assert -length // 8 <= into < length, "the failing burst was not read during the last channel group"
-        tb.dram.clear_errors()
-
-        # Clear the halt and run the next job
-        await wait_halted(tb)
-        await tb.regs.abort()
-        await next_job(tb, runner, rng)
+        await clear_halt(tb, runner, rng)
     tb.check_axi()
 
 
@@ -175,19 +185,8 @@ async def delayed_weight_error_in_last_group(dut):
         tb.log.info("SLVERR on the weight burst at 0x%08x, held %d cycles to arrive %d into the last group",
                     low, delay, offset)
         rule = tb.dram.inject(low, low + 16, Resp.SLVERR, count=1, delay=delay)
-        tb.dram.reads.clear()
-        job = await runner.submit_abnormal(runner.descriptor(WIDTH, HEIGHT), frame)
-        posted = tb.dram.cycle
-        await runner.finish_abnormal(job, EventType.JOB_ERROR, source=ErrorSource.WEIGHT_READ,
-                                     resp=Resp.SLVERR)
-        assert rule.hits == 1, f"the error range was hit {rule.hits} times"
-        (failed,) = [burst for burst in tb.dram.reads if burst.resp != Resp.OKAY]
+        failed, posted = await weight_error_job(tb, runner, frame, rule)
         arrived = failed.answered - posted - start
         assert arrived == offset, f"the error arrived {arrived} cycles into the last group, not {offset}"
-        tb.dram.clear_errors()
-
-        # Clear the halt and run the next job
-        await wait_halted(tb)
-        await tb.regs.abort()
-        await next_job(tb, runner, rng)
+        await clear_halt(tb, runner, rng)
     tb.check_axi()

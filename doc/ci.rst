@@ -34,29 +34,24 @@ Step                   Runs
                        coverage, checked against that block's figures, exclusions and plan.
 =====================  ======================================================================
 
-Last full runs
---------------
+Last full run
+-------------
 
-Two full runs of ``.ci/run`` were made on the final tree of this release
-work, each in a fresh clone with an empty HOME on an 8-core machine with
-eight jobs, while other work loaded the machine. The first (commit
-``ae55839``) passed every step but the coverage step, which failed on stale
-names in one encoder cover binding and on the shared frame queue, which the
-BNN builds carry but never instantiate. The second (commit ``4098072``),
-with both mended, passed every step. The CPU time of the same steps moved
-by up to 40 % between the runs with the load of the machine.
+The last full run of ``.ci/run`` was made on commit ``903f0a1``, in a fresh
+clone with an empty HOME on an 8-core machine with eight jobs, while no
+layout or other test ran. It passed every step.
 
 =====================  ============================================  ==========  ==========
-Step                   Result of the second run                      First CPU   Second CPU
+Step                   Result                                        Wall        CPU
 =====================  ============================================  ==========  ==========
-``make lint``          clean on all nine builds                      25 s        39 s
-``make test``          926 test cases passed, none failed            3,000 s     4,210 s
-``make elab``          passes for the three default builds           2 s         2 s
-``make mutants``       90 of 90 rows as their tables state           1,600 s     1,824 s
-``make formal``        34 of 34 proofs and cover runs passed         1,288 s     1,275 s
-``make coverage``      figures and plans of all three blocks met     4,655 s     4,438 s
+``make lint``          clean on all nine builds                      24 s        24 s
+``make test``          934 test cases passed, none failed            504 s       2,138 s
+``make elab``          passes for the three default builds           1 s         1 s
+``make mutants``       90 of 90 rows as their tables state           254 s       1,114 s
+``make formal``        34 of 34 proofs and cover runs passed         153 s       716 s
+``make coverage``      figures and plans of all three blocks met     566 s       2,935 s
 =====================  ============================================  ==========  ==========
 
-The first run took 44 minutes of wall time and 176 minutes of CPU time, and
-the second 47 minutes and 197 minutes. On two cores the second run's CPU
-time needs at least 99 minutes.
+The run took 25 minutes of wall time and 116 minutes of CPU time, so on two
+cores it needs at least 58 minutes. The CPU time of the same steps moved by
+up to 40 % between earlier runs with the load of the machine.

@@ -155,7 +155,9 @@ hang.
    * - With two jobs, ``make lint``, ``make test`` and ``make elab`` of the BNN
        block need about 12 minutes, over the ten-minute aim, and its six CI
        steps about 37 minutes, over the half-hour aim.
-     - They need 1,389 s and 4,420 s of CPU time. The longest BNN entry
+     - They needed 1,389 s and 4,420 s of CPU time before the drain and
+       flush entries, which add about 290 s to ``make test`` on the default
+       simulator. The longest BNN entry
        (``top_bankfit``) now runs at the limit of the quarter-depth build
        and takes 85 s instead of 409 s, and the mutant step takes its
        baselines from the regression, but the suite itself is large. The
@@ -166,8 +168,10 @@ hang.
      - They need about 1,450 s and 4,750 s of CPU time in the last full run.
        The 640x360 throughput frames alone take about 600 s in ``make test``
        and the top-level frame entry about 450 s in ``make coverage``.
-   * - The whole ``.ci/run`` took 176 minutes of CPU time in one run and 197
-       in the next on the same steps, against the budget of 180 minutes.
+   * - The CPU time of the whole ``.ci/run`` moves with the load of the
+       machine: 176 and 197 minutes in two runs on a loaded machine, and
+       116 minutes in the last run on an idle one, against the budget of 180
+       minutes.
      - The CPU time of the same entries moved by up to 40 % with the load
-       of the machine. The continuous integration page gives both runs by
+       of the machine. The continuous integration page gives the last run by
        step.

@@ -103,6 +103,13 @@ hang.
        it meets the stall. A timing change could move the stall out of the
        sweep, and ``make coverage`` would not notice, because the abort and
        soft reset sweeps also hit ``c_flush_dst_stalled``.
+   * - ``test_drain`` finds the soft reset pulse by watching the host's
+       internal ``soft_reset`` signal, to tell whether a write completed
+       before the pulse.
+     - The ports show the pulse only as four cycles with every ready low,
+       which a write that waits for the pulse cannot tell from the drain.
+       The test checks at the ports that no handshake falls in those
+       cycles and that the pulse lasts four cycles.
    * - The paths between two units are timed only in ``make synth``, flat
        and without a clock tree, and not in any layout.
      - Each unit's layout gives each side of such a path 70 % of the period

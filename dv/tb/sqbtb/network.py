@@ -118,6 +118,13 @@ class Runner:
         self.frame = sqbmodel.FrameState()
         self.bank = {}
 
+    async def restart(self):
+        """Reprogram the registers after a soft reset, which clears them and closes the frame."""
+        self.tb.jobs.producer = 0
+        await self.tb.configure()
+        await self.tb.regs.control(enable=1)
+        self.frame = sqbmodel.FrameState()
+
     async def program(self, network=None):
         if network is not None:
             self.network = network

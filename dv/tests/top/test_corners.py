@@ -506,8 +506,5 @@ async def soft_reset_mid_job(dut):
     assert tb.events.peek(0).valid == 0, "the torn-down job's event was written"
 
     tb.log.info("reprogramming and running the next job")
-    tb.jobs.producer = 0
-    await tb.configure()
-    await tb.regs.control(enable=1)
-    runner.frame = sqbmodel.FrameState()
+    await runner.restart()
     await run_jobs(tb, runner, [(runner.descriptor(19, 7), gen.random_frame(rng, 7, 19))])

@@ -9,7 +9,6 @@ import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
 from cocotb.triggers import ReadOnly, RisingEdge  # noqa: E402
 
-import sqbmodel  # noqa: E402
 from sqbmodel import gen  # noqa: E402
 from sqbmodel.packer import CONV_BIN, CONV_PLANE8, Layer  # noqa: E402
 
@@ -112,10 +111,7 @@ async def check_after_soft_reset(tb, runner, network, entry, want):
 
 async def next_job(tb, runner, rng, network):
     """Reprogram the registers as after any soft reset and check one job against the model."""
-    tb.jobs.producer = 0
-    await tb.configure()
-    await tb.regs.control(enable=1)
-    runner.frame = sqbmodel.FrameState()
+    await runner.restart()
     width, height = NEXT_SIZE
     await run_jobs(tb, runner, [(runner.descriptor(width, height), gen.random_frame(rng, height, width))])
 

@@ -8,7 +8,6 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
 import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
 
-import sqbmodel  # noqa: E402
 from sqbmodel import gen  # noqa: E402
 from sqbmodel.packer import CONV_BIN, CONV_PLANE8, Layer  # noqa: E402
 
@@ -96,14 +95,6 @@ async def clear_halt(tb, runner, rng):
     await next_job(tb, runner, rng)
 
 
-async def restart(tb, runner):
-    """Reprogram the registers after a soft reset."""
-    tb.jobs.producer = 0
-    await tb.configure()
-    await tb.regs.control(enable=1)
-    runner.frame = sqbmodel.FrameState()
-
-
 @cocotb.test()
 @cocotb.parametrize(request=["abort", "soft_reset"])
 async def teardown_in_last_group(dut, request):
@@ -130,7 +121,7 @@ async def teardown_in_last_group(dut, request):
                 assert waited < 20000, "STATUS.SOFT_RESET still set"
             assert await tb.regs.read("JOB_BASE") == 0, "the soft reset kept JOB_BASE"
             assert tb.events.peek().valid == 0, f"the torn-down job wrote an event: {tb.events.peek()}"
-            await restart(tb, runner)
+            await runner.restart()
         await next_job(tb, runner, rng)
     tb.check_axi()
 

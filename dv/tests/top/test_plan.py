@@ -9,7 +9,6 @@ import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge  # noqa: E402
 
-import sqbmodel  # noqa: E402
 from sqbmodel import gen  # noqa: E402
 from sqbmodel.packer import CONV_BIN, CONV_PLANE8, SCORE, Layer  # noqa: E402
 
@@ -398,10 +397,7 @@ async def soft_reset(tb, network, entry):
 
 
 async def restart_after_soft_reset(tb, runner, rng, network, width, height):
-    tb.jobs.producer = 0
-    await tb.configure()
-    await tb.regs.control(enable=1)
-    runner.frame = sqbmodel.FrameState()
+    await runner.restart()
     await run_jobs(tb, runner, [(runner.descriptor(width, height),
                                  bits_for(rng, network, width, height))])
 

@@ -142,6 +142,12 @@ Layer geometry and data flow
    * - Stride 2 in plane mode on an odd width
      - ``test_corners.stride2_odd_width``
      - ``c_s2_odd_width_plane``
+   * - A binary layer on a map as wide as the width limit (640 pixels)
+     - ``test_extent.wide_maps``
+     - ``c_bin_width_max``
+   * - A binary layer on a map as tall as the height limit (1,023 pixels)
+     - ``test_extent.tall_maps``
+     - ``c_bin_height_max``
 
 Memory port
 -----------

@@ -206,6 +206,12 @@ module sqb_seq_cov
       started && cfg.pool && (cfg.conv_w[0] || cfg.conv_h[0]));
   c_layer_chain :
   cover property (@(posedge clk) disable iff (!rst_n) started && layers_in_job >= 8'd2);
+  c_bin_width_max :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      started && cfg.mode != MODE_PLANE && cfg.in_w == DIM_W'(MAX_WIDTH));
+  c_bin_height_max :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      started && cfg.mode != MODE_PLANE && cfg.in_h == DIM_W'(MAX_HEIGHT));
 
   // Event types
   c_evt_done :

@@ -110,6 +110,14 @@ SUITE = [
         "random_init": "sqb_top",
     },
     {
+        "name": "top_extent",
+        "tests": "dv/tests/top/test_extent.py",
+        "top": "sqb_top",
+        "filelists": DEFAULT,
+        "sources": CHECKERS,
+        "random_init": "sqb_top",
+    },
+    {
         "name": "top_corners",
         "tests": "dv/tests/top/test_corners.py",
         "top": "sqb_top",

@@ -110,6 +110,20 @@ hang.
        which a write that waits for the pulse cannot tell from the drain.
        The test checks at the ports that no handshake falls in those
        cycles and that the pulse lasts four cycles.
+   * - Only ``test_extent`` checks that a job leaves the scratchpad words
+       outside its maps unchanged, and that no candidate record is written
+       past the count in the event.
+     - The other top-level tests compare only the words of each bank's last
+       map and the records that the model expects.
+   * - An earlier map of a chained network is checked only through the
+       layer that reads it.
+     - After each job the tests read back the last map written to each
+       bank, because the debug window takes about 2 ms of CPU a word.
+   * - No CI test is known to write a map up to the top of a bank in the
+       default build (``top_extent`` reaches linear word 9,200 of 32,768).
+     - The bank-fit cases fill a bank of the quarter-depth build
+       (``top_bankfit``), because a map at the default build's limit takes
+       about four times as long.
    * - The paths between two units are timed only in ``make synth``, flat
        and without a clock tree, and not in any layout.
      - Each unit's layout gives each side of such a path 70 % of the period

@@ -37,21 +37,22 @@ Step                   Runs
 Last full run
 -------------
 
-The last full run of ``.ci/run`` was made on commit ``903f0a1``, in a fresh
+The last full run of ``.ci/run`` was made on commit ``9d1e864``, in a fresh
 clone with an empty HOME on an 8-core machine with eight jobs, while no
 layout or other test ran. It passed every step.
 
 =====================  ============================================  ==========  ==========
 Step                   Result                                        Wall        CPU
 =====================  ============================================  ==========  ==========
-``make lint``          clean on all nine builds                      24 s        24 s
-``make test``          934 test cases passed, none failed            504 s       2,138 s
+``make lint``          clean on all nine builds                      18 s        18 s
+``make test``          952 test cases passed, none failed            717 s       3,421 s
 ``make elab``          passes for the three default builds           1 s         1 s
-``make mutants``       90 of 90 rows as their tables state           254 s       1,114 s
-``make formal``        34 of 34 proofs and cover runs passed         153 s       716 s
-``make coverage``      figures and plans of all three blocks met     566 s       2,935 s
+``make mutants``       91 of 91 rows as their tables state           361 s       1,489 s
+``make formal``        34 of 34 proofs and cover runs passed         212 s       1,137 s
+``make coverage``      figures and plans of all three blocks met     818 s       4,203 s
 =====================  ============================================  ==========  ==========
 
-The run took 25 minutes of wall time and 116 minutes of CPU time, so on two
-cores it needs at least 58 minutes. The CPU time of the same steps moved by
-up to 40 % between earlier runs with the load of the machine.
+The run took 36 minutes of wall time and 171 minutes of CPU time, so on two
+cores it needs at least 86 minutes. The same steps took 116 minutes of CPU
+time in the run before, made in an earlier session, where the
+proofs, which did not change between the two runs, took 716 s.

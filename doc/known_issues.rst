@@ -174,25 +174,26 @@ hang.
        failed frames only. The MB order check slows sharply past depth 16;
        the same order is asserted in every simulation.
    * - With two jobs, ``make lint``, ``make test`` and ``make elab`` of the BNN
-       block need about 12 minutes, over the ten-minute aim, and its six CI
-       steps about 37 minutes, over the half-hour aim.
-     - They needed 1,389 s and 4,420 s of CPU time before the drain and
-       flush entries, which add about 290 s to ``make test`` on the default
-       simulator. The longest BNN entry
-       (``top_bankfit``) now runs at the limit of the quarter-depth build
-       and takes 85 s instead of 409 s, and the mutant step takes its
-       baselines from the regression, but the suite itself is large. The
-       continuous integration page gives each step of the last full run.
+       block need about 14 minutes, over the ten-minute aim, and its six CI
+       steps about 38 minutes, over the half-hour aim.
+     - They took 1,705 s and about 4,570 s of CPU time in the last full run.
+       The longest BNN entries in ``make test`` are ``top_flush`` (266 s),
+       ``top_extent`` (238 s), ``top_plan`` (138 s), ``top_firmware``
+       (128 s) and ``top_mac`` (125 s). ``top_bankfit`` runs at the limit of
+       the quarter-depth build (85 s instead of 409 s), and the mutant step
+       takes its baselines from the regression, but the suite itself is
+       large.
    * - With two jobs, ``make lint``, ``make test`` and ``make elab`` of the
-       encoder block need about 12 minutes, over the ten-minute aim, and its
-       six CI steps about 40 minutes, over the half-hour aim.
-     - They need about 1,450 s and 4,750 s of CPU time in the last full run.
-       The 640x360 throughput frames alone take about 600 s in ``make test``
-       and the top-level frame entry about 450 s in ``make coverage``.
-   * - The CPU time of the whole ``.ci/run`` moves with the load of the
-       machine: 176 and 197 minutes in two runs on a loaded machine, and
-       116 minutes in the last run on an idle one, against the budget of 180
-       minutes.
-     - The CPU time of the same entries moved by up to 40 % with the load
-       of the machine. The continuous integration page gives the last run by
-       step.
+       encoder block need at least 10 minutes, at the ten-minute aim, and
+       may pass it.
+     - They took 1,170 s of CPU time in the last full run (about 2,960 s for
+       its six steps, so at least 25 minutes). The 640x360 throughput frames
+       (``enc_top_perf_frames``) take 503 s of it, and 420 s again in
+       ``make coverage``.
+   * - The CPU time of the whole ``.ci/run`` moves with the machine and its
+       load: 176 and 197 minutes in two runs on a loaded machine, 116
+       minutes on an idle one, and 171 minutes in the last run, on an idle
+       machine of the same size, against the budget of 180 minutes.
+     - In the last run the proofs, which had not changed, took 59 % more CPU
+       time than in the 116-minute run, and the other steps rose alike. The
+       continuous integration page gives the last run by step.

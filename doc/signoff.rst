@@ -18,25 +18,29 @@ Elaboration                       no latch, loop, undriven or multiply driven   
                                   net in the default build
 Line and branch coverage          100.0 % of lines (2,607 of 2,607), 99.97 %     ``make coverage
                                   of branches (3,151 of 3,152), 13 points        BLOCK=bnn``
-                                  excluded with reasons, 129 of 129 plan
+                                  excluded with reasons, 131 of 131 plan
                                   points hit and 1 listed as unreachable,
-                                  on commit ``55cc289``
+                                  on commit ``9d1e864``
 Proofs                            no layer reads a bank being written and the    ``make formal
                                   event queue never overwrites a valid entry,    BLOCK=bnn``
                                   both without a depth bound; clean job start
                                   (depth 48) and event order (depth 30)
                                   bounded only
-Mutants, 30 one-line faults       29 killed, 1 proved equivalent (m26), none     ``make mutants
-                                  waived                                         BLOCK=bnn``
+Mutants, 31 one-line faults       30 killed, 1 proved equivalent (m26), none     ``make mutants
+                                  waived, on commit ``9d1e864``                  BLOCK=bnn``
 Synthesized netlist from X        control outputs known after reset; two         ``make gate BLOCK=bnn``
                                   register and job-ring tests and a three-layer
                                   network (24x16 frame) pass against the model,
                                   on the current RTL (commit ``088a598``)
 ================================  =============================================  ======================
 
-The mutant table (``dv/mutants/mutants.tsv``) holds 30 rows. Row m12 left it
+The mutant table (``dv/mutants/mutants.tsv``) holds 31 rows. Row m12 left it
 because a change to the scratchpad removed its line, and m31 was taken from a
-second draw in its place, as the table's header records.
+second draw in its place, as the table's header records. Row m32 was written
+by hand. It narrows the gather's signed tap coordinates from 13 to 9 bits,
+which only a binary layer on a map over 256 pixels wide or tall shows, so it
+runs against the map limit entry (``top_extent``), where the first case
+(640x3, kernel 3) kills it.
 
 The frame pyramid entry (``reference_detector_frame``, ``make test-all``)
 posts all 22 scales on the job ring at once and measures from the first

@@ -10,15 +10,14 @@ import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
 
 from sqbmodel import gen, layout  # noqa: E402
-from sqbmodel.packer import CONV_BIN, CONV_PLANE8, SCORE, Layer  # noqa: E402
+from sqbmodel.model import geometry  # noqa: E402
+from sqbmodel.packer import CONV_BIN, CONV_PLANE8, MAX_HEIGHT, MAX_WIDTH, SCORE, Layer  # noqa: E402
 
 from sqbtb import CAND_BASE, Testbench  # noqa: E402
 from sqbtb.builds import model_build  # noqa: E402
 from sqbtb.network import Runner, bits_for, check_map, preload_map, run_jobs  # noqa: E402
 from sqbtb.regs import CAND_BYTES, CAND_CAP  # noqa: E402
 
-MAX_WIDTH = 640
-MAX_HEIGHT = 1023
 OPCODE_NAMES = {CONV_PLANE8: "CONV_PLANE8", CONV_BIN: "CONV_BIN", SCORE: "SCORE"}
 
 # Words checked past the end of each output map and in its row padding
@@ -65,21 +64,13 @@ async def setup(dut, seed, cand_thresh=0, watchdog=1_000_000):
     return tb, Runner(tb, model_build(), cand_thresh=cand_thresh)
 
 
-def words_per_pixel(layer):
-    return -(-layer.cout // 2) if layer.opcode == SCORE else layer.cout // 32
-
-
 def shapes(network, width, height):
     """Per layer: input size, output size, words per pixel and pitch."""
     rows = []
     for position, layer in enumerate(network.layers):
         reader_k = 1 if layer.last else network.layers[position + 1].k
-        out_w, out_h = -(-width // layer.s), -(-height // layer.s)
-        if layer.pool:
-            out_w, out_h = out_w // 2, out_h // 2
-        per_pixel = words_per_pixel(layer)
-        rows.append((layer, width, height, out_w, out_h, per_pixel,
-                     layout.pitch(out_w, per_pixel, reader_k)))
+        _, _, out_w, out_h, per_pixel, row_pitch = geometry(layer, width, height, reader_k)
+        rows.append((layer, width, height, out_w, out_h, per_pixel, row_pitch))
         width, height = out_w, out_h
     return rows
 
